@@ -1,0 +1,507 @@
+Interface specification
+=======================
+
+sandflat-jf finds jets in a sector of 28 by 40 calorimeter trigger towers.
+For every bunch crossing it receives 28 lane frames, one per sector column,
+and sends one output frame a fixed 37 clocks after the crossing's nominal
+trailer. The frame holds the twelve leading jets at each of three window
+sizes (5x5, 7x7 and 9x9 towers), their pileup-subtracted and calibrated
+transverse energies, per-size sums and counts, the lane error flags and a
+CRC. The block runs on one 480 MHz clock, twelve clocks per 25 ns crossing,
+and never applies back-pressure.
+
+This page is the reference for integrating and verifying the block. Every
+rule that decides a bit of the output frame or a register is given here.
+
+Ports
+-----
+
+All ports are synchronous to the rising edge of ``clk``. Lane words, the
+orbit marker and the swap enable are registered on entry. All outputs are
+driven from registers.
+
+==================== ====== ===== ===============================================
+Port                 Width  Dir   Description
+==================== ====== ===== ===============================================
+``clk``              1      in    480 MHz clock
+``rst_n``            1      in    Synchronous reset, active low
+``s_lane_data``      1344   in    28 lane words of 48 bits; lane i at bits
+                                  ``48*i+47 : 48*i``
+``orbit_marker``     1      in    Orbit marker, high for one clock
+``swap_enable``      1      in    Allows a requested configuration swap
+``m_out_data``       256    out   Output beat; lane l at bits ``64*l+63 : 64*l``
+``m_out_valid``      1      out   High for the 12 beats of every output frame
+``m_out_first``      1      out   High on beat 0 of every output frame
+``s_apb_psel``       1      in    APB4 select
+``s_apb_penable``    1      in    APB4 enable
+``s_apb_pwrite``     1      in    APB4 write
+``s_apb_paddr``      16     in    APB4 byte address; bits 1:0 are ignored
+``s_apb_pwdata``     32     in    APB4 write data
+``s_apb_pstrb``      4      in    APB4 write strobes
+``s_apb_pprot``      3      in    APB4 protection, ignored
+``s_apb_pready``     1      out   APB4 ready
+``s_apb_prdata``     32     out   APB4 read data
+``s_apb_pslverr``    1      out   APB4 error
+==================== ====== ===== ===============================================
+
+In this page a clock is named by the rising edge that ends it, and a signal
+"in clock t" is the value sampled at that edge.
+
+Timing frame
+------------
+
+The block counts a phase from 0 to 11 and a crossing number from 0 to
+``ORBIT_LEN`` - 1, wrapping to 0. After reset the block is unlocked. The
+first orbit marker locks it, including a marker in the first clock after
+reset: the clock of that marker is phase 0 of crossing 0. The crossing
+counter then wraps by itself at ``ORBIT_LEN`` (3,564 after reset), and the
+orbit counter counts the wraps.
+
+While locked, a marker is expected in phase 0 of crossing 0. A marker in any
+other clock is counted in ``MARKER_ERRORS`` and otherwise ignored: the phase
+and the crossing number never change. A missing marker changes nothing.
+Only reset or a resync changes the numbering.
+
+The slot of crossing n is the 12 clocks from its phase 0 (clock P) to its
+phase 11 (clock P+11). P+11 is the crossing's nominal trailer, the clock in
+which a lane with zero skew presents its trailer.
+
+Latency
+~~~~~~~
+
+Beat 0 of crossing n's output frame is on the output pins in clock P+48,
+37 clocks after the nominal trailer, and beats 1 to 11 follow in the next
+clocks. The latency is the same for every crossing, whatever the data,
+lane errors, register accesses or swaps. Output frames of consecutive
+crossings are back to back. ``LATENCY`` reports the value measured by the
+block from the nominal trailer to beat 0.
+
+Resync
+~~~~~~
+
+Writing ``CTRL.RESYNC`` stops the block at a crossing boundary. The crossing
+whose slot is in progress is the last one issued, and it is processed and
+sent in full. The block then reports ``STATUS.RESYNCING``, ignores orbit
+markers (without counting them) until that crossing's output frame has
+left, and relocks on the next orbit marker, whose clock becomes phase 0 of
+crossing 0. A frame that a receiver had entered is dropped at relock. A
+pending swap stays pending through a resync. Writing ``CTRL.RESYNC`` while
+already resyncing or unlocked has no effect.
+
+In exact terms, let t be the clock in which the ``RESYNC`` write completes.
+The last crossing issued is the one whose slot contains clock t+1. With P
+the first clock of that slot, markers up to and including clock P+59 (the
+last beat of its output frame) are ignored, and the first marker in P+60
+or later relocks the block.
+
+Lane frames
+-----------
+
+Each lane presents one 48-bit word every clock. There is no valid signal. A
+lane frame is 12 consecutive words.
+
+====== ============================================================================
+Word   Content
+====== ============================================================================
+0      Header: bits 47:40 are ``8'hA5``, bits 11:0 the crossing number, bits 39:12
+       reserved (sent as zero, ignored)
+1-10   Data word k holds the towers of rows 4(k-1) to 4(k-1)+3 of the lane's column;
+       row 4(k-1)+m is in bits ``12*m+11 : 12*m``
+11     Trailer: bits 47:40 are ``8'h5A``, bits 31:0 the CRC, bits 39:32 reserved
+====== ============================================================================
+
+A tower is 12 bits: ET in bits 9:0 in steps of 0.5 GeV (``10'h3FF`` means
+saturated), the bad-channel bit in bit 10 and a spare in bit 11, which is
+ignored. Lane i carries sector column i. Columns 6 to 21 form the core,
+and columns 0 to 5 and 22 to 27 the halo.
+
+The CRC is the CRC-32 of zlib (reflected Ethernet polynomial ``0xEDB88320``,
+initial value and final inversion ``0xFFFFFFFF``) over words 0 to 10, 66
+bytes in all, each word sent least significant byte first.
+
+Skew
+~~~~
+
+A lane's header for crossing n may arrive in phases 0 to 6 of crossing n's
+slot. The phase is the lane's skew for that crossing. It may change from one
+crossing to the next. The integrator delays the orbit marker so that the
+earliest lane has skew 0.
+
+Receiver
+~~~~~~~~
+
+Each lane has a receiver that is either searching or inside a frame. While
+searching in phases 0 to 6 of an issued crossing's slot, it enters a frame
+at the first word whose bits 47:40 are ``8'hA5`` and whose bits 11:0 equal
+the crossing number. It then takes the next 11 words as the frame, whatever
+they hold, and searches again from the following clock. Words outside
+phases 0 to 6 are never taken as headers.
+
+A lane that enters no frame by the end of phase 6 is zeroed for that
+crossing. It is flagged crossing mismatch when any word in phases 0 to 6
+carried ``8'hA5`` in bits 47:40, and missing header otherwise. A zeroed lane
+delivers ten data words of zero to the datapath. A skew that drops by d
+clocks from one crossing to the next puts the new header inside the old
+frame, so the new crossing is normally lost.
+
+On the trailer the receiver checks the marker and compares the CRC. A wrong
+trailer marker or CRC flags the lane bad CRC. A bad CRC arrives after the
+data has been used, so it zeroes nothing. A zeroed lane is never flagged
+bad CRC.
+
+Each flag is counted in the lane's counter and reported in the output frame
+of the crossing.
+
+Processing
+----------
+
+Conditioning
+~~~~~~~~~~~~
+
+Each tower is conditioned first.
+
+* A tower whose mask bit is set becomes ET 0 with its flags clear.
+* An unmasked tower with ET below ``NOISE_THR`` becomes ET 0.
+* An unmasked tower with raw ET ``10'h3FF`` is saturated. Its ET stays 1023.
+* An unmasked tower with the bad-channel bit set is bad. Its ET is used.
+
+Later stages use only conditioned ET and these two flags.
+
+Windows
+~~~~~~~
+
+For size s the half width is h = s+2 (h = 2, 3 and 4 for 5x5, 7x7 and 9x9).
+The window at centre row c and column x covers rows ``max(c-h, 0)`` to
+``min(c+h, 39)`` and columns x-h to x+h. The window sum W is the exact sum
+of the conditioned ET in it. has-saturated and has-bad tell whether the
+window holds a saturated or a bad tower. The block computes W through a
+summed-area table held modulo 2^17, which is exact because no window exceeds
+81 x 1023 < 2^17.
+
+Local maxima
+~~~~~~~~~~~~
+
+Positions are ordered in raster order: (c1, x1) is earlier than (c2, x2)
+when c1 < c2, or c1 = c2 and x1 < x2. The key of a position is the pair
+{W, central ET}, compared as W first, then the conditioned ET of the centre
+tower.
+
+A position passes the seed of size s when its central conditioned ET is at
+or above ``SEED_THR[s]``. A core position (c, x), x in 6 to 21, is a
+candidate of size s when it passes the seed and its key is strictly greater
+than that of every earlier seed-passing neighbour and at least equal to that
+of every later seed-passing neighbour, where the neighbours are the 24
+positions (c+dc, x+dx) with |dc| and |dx| at most 2, other than (c, x)
+itself. Neighbours outside rows 0 to 39 do not exist. Neighbours that fail
+the seed impose nothing.
+
+So two candidates of one size are never within 2 rows and 2 columns of each
+other, a plateau of equal keys yields only its first position in raster
+order, and no group of four rows holds more than 12 candidates. Letting
+only seed-passing neighbours compete keeps a jet at the η edges: near an
+edge the clipped window is always contained in the next one inward, so with
+any pileup a neighbour without a seed would otherwise always win.
+
+Pileup
+~~~~~~
+
+For each row r of the crossing, let N(r) be the number of the 28 towers of
+the row whose conditioned ET is below ``PU_CAP``, and S(r) the sum of their
+conditioned ET. With ``PU_CAP`` = 0, N(r) is 0 for every row.
+
+The reciprocal table holds R(n) = floor((2^27 / n + 1) / 2), which is
+2^26/n rounded to the nearest integer, for n = 1 to 28. R(1) is 2^26 and
+every value fits 27 bits.
+
+The density is ρ(r) = floor(S(r) * R(N(r)) / 2^12), an unsigned number with
+14 fraction bits, and ρ(r) = 0 when N(r) = 0. Its prefix is
+P(r) = ρ(0) + ... + ρ(r), with P(-1) = 0, exact.
+
+The pileup of the window of size s at centre row c is
+U = (2h+1) * (P(b) - P(t)), with b = min(c+h, 39) and t = max(c-h, 0) - 1.
+The subtracted ET is ET_sub = max(0, W * 2^14 - U), exact, with 14 fraction
+bits (31 bits in all).
+
+Calibration
+~~~~~~~~~~~
+
+The η bin of a candidate in row c is floor(c / 4), 0 to 9. The ET bin is
+the number of the seven edges ``ET_EDGE[s][0..6]`` that are at or below the
+raw window sum W, 0 to 7. The edges are used as written and are meant to
+be ascending. The coefficient C = ``COEF[s][η bin][ET bin]`` is an unsigned
+12-bit number with 10 fraction bits.
+
+The calibrated ET, in steps of 0.25 GeV, is ET_sub * C / 2^23 (the product
+ET_sub * C has 24 fraction bits, and the factor 2 converts 0.5 GeV to
+0.25 GeV steps). It is rounded once, to the nearest integer with ties to
+even. A result above 16383 becomes 16383 and sets the jet's saturated
+flag. A jet's saturated flag is this overflow or has-saturated.
+
+With the reset values (C = 1.0 everywhere and ``PU_CAP`` = 0) the calibrated
+ET is 2W, saturated at 16383.
+
+Suspect jets
+~~~~~~~~~~~~
+
+A jet of size s at column x is suspect when its window holds a bad tower,
+or when any column from x-h-2 to x+h+2 was zeroed (missing header or
+crossing mismatch) or flagged bad CRC in this crossing. The column range is
+the reach of the local-maximum decision, which compares windows up to two
+columns beyond the jet's own.
+
+Lists
+~~~~~
+
+For each size the output carries the 12 candidates of the crossing with the
+highest calibrated ET, best first. Equal ET goes to the lower row, then the
+lower column. Fewer than 12 candidates leave the remaining entries empty.
+
+Sums and counts
+~~~~~~~~~~~~~~~
+
+For each size the frame carries the sum of the calibrated ET of every
+candidate of the crossing whose ET is at or above ``SUM_THR[s]``, and for
+k = 0 to 3 the number of candidates whose ET is at or above
+``CNT_THR[s][k]``. These cover all candidates, not only the 12 listed. A
+crossing has at most 84 candidates per size, so the sum (21 bits) and the
+counts (8 bits) never overflow.
+
+Several instances
+~~~~~~~~~~~~~~~~~
+
+Adjacent instances share halo columns through duplicated links. When both
+receive identical data on the shared columns and use the same
+configuration, a jet centred in a core column is reported by exactly one
+instance, because every decision about a core position reads only columns
+within 6 of it. The ET may differ, because each instance takes the row
+density over its own 28 columns. When one instance zeroes or sees a bad CRC
+on a shared column, every jet whose reach touches that column is flagged
+suspect. To keep the configuration identical, drive ``swap_enable`` of all
+instances from one source (see `Configuration swap`_).
+
+Output frame
+------------
+
+Every frame is 12 beats of four 64-bit lanes. Unused bits are zero.
+
+====== ====== ========== ========================================================
+Beat   Lane   Bits       Content
+====== ====== ========== ========================================================
+0      0      11:0       Crossing number
+0      1      27:0       Missing-header flags, bit i for lane i
+0      2      27:0       Crossing-mismatch flags
+0      3      27:0       Bad-CRC flags
+1      s      20:0       ET sum of size s (s = 0, 1, 2)
+1      s      39:32      Count at ``CNT_THR[s][0]``
+1      s      47:40      Count at ``CNT_THR[s][1]``
+1      s      55:48      Count at ``CNT_THR[s][2]``
+1      s      63:56      Count at ``CNT_THR[s][3]``
+2-7    all    all        Jet lists, see below
+8-10   all    all        Zero
+11     0      31:0       CRC-32
+====== ====== ========== ========================================================
+
+Entry i (0 to 11, best first) of size s is the 32-bit jet word in beat
+2 + 2s + floor(i/8), lane floor((i mod 8)/2), bits 31:0 for even i and
+63:32 for odd i. Lanes 2 and 3 of beats 3, 5 and 7 are zero.
+
+====== ====================================================
+Bits   Jet word field
+====== ====================================================
+13:0   Calibrated ET, 0.25 GeV steps
+19:14  η, the centre row 0 to 39
+24:20  φ, the sector column 6 to 21
+25     Saturated
+26     Suspect
+27     Valid
+31:28  Zero
+====== ====================================================
+
+An empty entry is all zero. A listed candidate has the valid bit set, even
+when its calibrated ET is 0.
+
+The CRC is zlib's CRC-32 over the 352 bytes of beats 0 to 10, taken beat by
+beat, lane 0 to 3 within a beat, least significant byte first within a
+lane.
+
+``m_out_valid`` is low, and ``m_out_data`` zero, whenever no frame is sent.
+
+Configuration swap
+------------------
+
+The thresholds, the mask, the ET edges and the coefficients are
+double-buffered. APB reads and writes the shadow copy, and the datapath uses
+an active copy. Setting ``CTRL.SWAP_REQ`` makes a swap pending. The swap
+happens at the first orbit marker that is in phase 0 of crossing 0 (or
+locks the block) while ``swap_enable`` is high in the same clock. That
+crossing 0 and every later one use the new copy in every stage, and no
+crossing ever mixes the two copies.
+
+A ``SWAP_REQ`` write that completes in clock M-1 or earlier is pending at
+a marker in clock M. Let M be the clock of the swapping marker. ``STATUS.SWAP_BUSY`` is high for 48
+clocks, from M+2 to M+49. A shadow write whose setup phase falls in that
+window ends with PSLVERR and has no effect. A shadow write whose setup
+phase is in M+1 or earlier joins the swap. The pending bit clears at M+2.
+Software sets all instances' requests first and then raises their common
+``swap_enable``, away from a marker, so that every instance swaps at the
+same marker.
+
+Registers
+---------
+
+Every register is 32 bits wide. Reads of unused bits return zero. A write
+updates only the bytes whose strobe is set. Registers answer with no wait
+state. The spy memories insert wait states (at most 4).
+
+An access ends with PSLVERR and has no effect, and a read returns zero, in
+these cases:
+
+* an address that is not in the map, or a write to a read-only register;
+* a write to a shadow register while ``STATUS.SWAP_BUSY`` is high;
+* a spy memory access, or a write to ``SPY_CTRL`` or ``SPY_PLAY``, while the
+  spy is armed or triggered or playback runs;
+* a ``SPY_CMD`` command that the spy state does not allow.
+
+Control and status
+~~~~~~~~~~~~~~~~~~
+
+=========== ================ ====== ============ ===========================================
+Offset      Name             Access Reset        Fields
+=========== ================ ====== ============ ===========================================
+``0x0000``  ``ID``           RO     0x53464A01   Block identifier
+``0x0004``  ``CTRL``         WO     0            0 SWAP_REQ, 1 RESYNC, 2 LAT_CLEAR,
+                                                 3 CNT_CLEAR; write 1 to act, reads 0
+``0x0008``  ``STATUS``       RO     0            0 LOCKED, 1 RESYNCING, 2 SWAP_PENDING,
+                                                 3 SWAP_BUSY
+``0x000C``  ``ORBIT_LEN``    RW     3564         11:0 crossings per orbit, 1 to 4095
+``0x0010``  ``CROSSING``     RO     0            11:0 current crossing, 19:16 phase
+``0x0014``  ``ORBIT_COUNT``  RO     0            Orbits since lock, wraps
+``0x0018``  ``LATENCY``      RO     0x0000FF00   7:0 last, 15:8 minimum, 23:16 maximum,
+                                                 31 valid
+``0x001C``  ``MARKER_ERRORS`` RO    0            15:0 misplaced orbit markers, saturating
+=========== ================ ====== ============ ===========================================
+
+A register read returns the value of the clock of its setup phase.
+``CROSSING`` gives the crossing number and phase of that clock, and 0 while
+unlocked. ``CTRL`` acts in the clock after the write completes, so with t
+the completion clock of a ``CTRL`` write, a read whose setup phase is in
+t+2 or later sees its effect in ``STATUS``. ``LOCKED`` is cleared and
+``RESYNCING`` set from t+2 after a ``RESYNC`` write. With M the clock of a
+locking or relocking marker, ``LOCKED`` is set and ``RESYNCING`` cleared
+from M+2. ``SWAP_PENDING`` is set from t+2 after a ``SWAP_REQ`` write and
+cleared at M+2.
+
+``ORBIT_LEN`` is read at each wrap of the crossing counter. A write of 0
+ends with PSLVERR. ``LAT_CLEAR`` returns ``LATENCY`` to its reset value.
+``CNT_CLEAR`` clears ``MARKER_ERRORS`` and every lane counter.
+
+Shadow configuration
+~~~~~~~~~~~~~~~~~~~~
+
+=================== ================ ====== ======= ===========================================
+Offset              Name             Access Reset   Fields
+=================== ================ ====== ======= ===========================================
+``0x0040``          ``NOISE_THR``    RW     0       9:0
+``0x0044``          ``PU_CAP``       RW     0       9:0
+``0x0048 + 4s``     ``SEED_THR[s]``  RW     10      9:0, s = 0 to 2
+``0x0058 + 4s``     ``SUM_THR[s]``   RW     0       13:0
+``0x0070 + 16s+4k`` ``CNT_THR[s][k]`` RW    0       13:0, k = 0 to 3
+``0x0100 + 32s+4e`` ``ET_EDGE[s][e]`` RW    0x1FFFF 16:0, e = 0 to 6
+``0x0200 + 4w``     ``MASK[w]``      RW     0       w = 0 to 34; bit b masks tower
+                                                    32w+b = 28*row + column
+``0x0400 + 4i``     ``COEF[i]``      RW     0x400   11:0, i = 80s + 8*(η bin) + (ET bin)
+=================== ================ ====== ======= ===========================================
+
+Offsets ``0x0100 + 32s + 28`` are not in the map.
+
+Counters
+~~~~~~~~
+
+================== ================ ====== ======= ==============================
+Offset             Name             Access Reset   Fields
+================== ================ ====== ======= ==============================
+``0x0800 + 4i``    ``MISS_CNT[i]``  RO     0       15:0, missing headers of lane i
+``0x0880 + 4i``    ``MISM_CNT[i]``  RO     0       15:0, crossing mismatches
+``0x0900 + 4i``    ``CRC_CNT[i]``   RO     0       15:0, bad CRCs
+================== ================ ====== ======= ==============================
+
+Counters are 16 bits and stop at 65535. When an event and ``CNT_CLEAR``
+meet in one clock, the counter becomes 1, so the event is not lost.
+
+Spy
+~~~
+
+================== ================ ====== ======= ==============================================
+Offset             Name             Access Reset   Fields
+================== ================ ====== ======= ==============================================
+``0x0A00``         ``SPY_CTRL``     RW     0       0 TRIG_XNUM_EN, 1 TRIG_ERR_EN,
+                                                   6:4 count minus one, 27:16 trigger crossing
+``0x0A04``         ``SPY_CMD``      WO     0       0 ARM, 1 STOP, 2 PLAY; reads 0
+``0x0A08``         ``SPY_STATUS``   RO     0       1:0 state (0 idle, 1 armed, 2 triggered,
+                                                   3 frozen), 2 PLAYING, 6:4 trigger slot,
+                                                   11:8 valid slots, 27:16 trigger crossing
+``0x0A0C``         ``SPY_PLAY``     RW     0       2:0 first slot, 6:4 count minus one,
+                                                   27:16 start crossing
+``0x0A10 + 4i``    ``SPY_TAG[i]``   RO     0       11:0 crossing of slot i, 16 input valid,
+                                                   17 output valid
+``0x8000 + ...``   input spy        RW     n/a     row 12i+k at ``0x8000 + 256*(12i+k)``,
+                                                   words 0 to 41
+``0xE000 + ...``   output spy       RW     n/a     row 12i+k at ``0xE000 + 32*(12i+k)``,
+                                                   words 0 to 7
+================== ================ ====== ======= ==============================================
+
+The spy ring has 8 slots. Input row 12i+k of slot i holds aligned beat k of
+the recorded crossing (header in row 0, trailer in row 11), and word w of a
+row holds bits ``32w+31 : 32w`` of the 1,344-bit aligned beat. Output row
+12i+k holds beat k of that crossing's output frame, word w bits
+``32w+31 : 32w`` of ``m_out_data``.
+
+``ARM`` (from idle or frozen) clears every valid bit and starts recording:
+each issued crossing goes to the next slot in turn, starting at slot 0,
+tagged with its crossing number, and its output frame goes to the same
+slot. A trigger is the first recorded crossing whose number equals the
+trigger crossing (with TRIG_XNUM_EN) or that has any lane flag (with
+TRIG_ERR_EN). The spy then counts that crossing and the next ones, up to
+count crossings in all, stops writing input after the last of them, keeps
+writing output until the last of their frames has landed, and freezes.
+Slots that were overwritten by a crossing after the trigger lose their old
+content. Valid slots counts the slots whose input and output are both
+valid. ``STOP`` freezes the ring at once; a frame still in flight is not
+recorded.
+
+``PLAY`` (from idle or frozen) waits for the issued crossing whose number
+equals the start crossing and then, for count crossings, drives input rows
+0 to 11 of slots first, first+1 and so on (modulo 8) in place of all 28
+lanes, as if every lane had skew 0. Replayed frames go through the normal
+header, crossing and CRC checks. Nothing is recorded during playback.
+
+Reset
+-----
+
+While ``rst_n`` is low the block ignores lane words and orbit markers,
+keeps ``m_out_valid`` low and completes no APB transfer (``s_apb_pready``
+stays low). After reset the block is unlocked, every register holds its
+reset value, the active configuration equals the shadow reset values, and
+the spy is idle with no valid slot and undefined memory contents. An APB
+transfer whose setup phase is in the first clock after reset completes
+normally. A reset in mid-traffic drops every crossing in flight and cuts
+a frame in progress. After reset the first frame sent is a whole frame of
+a crossing issued after the lock.
+
+Concurrent requests
+-------------------
+
+=============================================== =========================================
+Requests that meet                              Outcome
+=============================================== =========================================
+Shadow write and swap busy                      PSLVERR, no effect
+Shadow write before the swapping marker         Joins the swap
+Counter event and ``CNT_CLEAR`` in one clock    Counter becomes 1
+``LAT_CLEAR`` and a measurement in one clock    The measurement is kept as last, min and max
+Spy memory access while armed, triggered or     PSLVERR, no effect, read returns 0
+playing
+``RESYNC`` with a swap pending                  The swap stays pending and happens at the
+                                                relocking marker if ``swap_enable`` is high
+``SWAP_REQ`` while a swap is pending            No further effect
+Orbit marker during resync drain                Ignored, not counted
+=============================================== =========================================

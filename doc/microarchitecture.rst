@@ -1,0 +1,127 @@
+Microarchitecture
+=================
+
+The block is one synchronous pipeline on ``clk`` with the synchronous
+active-low reset ``rst_n``. Every stage moves one row group per clock and
+never stalls. A crossing occupies 12 consecutive clocks at every stage: ten
+row groups and two flush slots. This page describes how the units connect
+inside ``sfj_top``. What is visible at the ports is specified in
+:doc:`interface`.
+
+Pipeline
+--------
+
+.. code-block:: text
+
+   lanes -> rx -> cond -> sat -> lbuf -> win -> lmax -> compact -> pu -> cal -> merge -> tx -> out
+                   |                                              ^          |
+                   +-------------- pu density (cond tap) ---------+          +-> tx sums and counts
+   orbit -> ttc (phase, crossing, tokens, swap, latency)
+   APB  <-> csr (registers, shadow configuration, counters, spy, playback)
+
+Token
+-----
+
+The TTC issues one token per clock while it is locked and not draining.
+Every unit registers the token beside its data, so each unit output is a
+token plus the data that belongs to it. Units time everything from the
+token they hold and keep no free-running count of their own.
+
+========== ========= ==========================================================
+Field      Bits      Meaning
+========== ========= ==========================================================
+valid      0         A crossing is issued in this slot
+first      1         Slot 0 of the crossing
+swap       2         The crossing uses the newly swapped configuration
+gvalid     3         The data beside the token is a real row group
+slot       7:4       Slot 0 to 11 within the crossing
+group      11:8      Row group of the data beside the token, when gvalid is set
+xnum       23:12     Crossing number
+spy_rec    24        The crossing's input is recorded by the spy
+spy_slot   27:25     Spy ring slot of the crossing
+========== ========= ==========================================================
+
+The look-ahead stages rewrite ``gvalid`` and ``group``. Up to sat, slot j
+carries group j (slots 0 to 9). lbuf and win carry group j in slot j+1
+(slots 1 to 10). lmax and every later stage carry group j in slot j+2
+(slots 2 to 11). A group never moves into a slot of another crossing.
+
+Units load their active configuration from the shadow copy of ``sfj_csr``
+when they hold a token with ``valid``, ``first`` and ``swap`` set.
+
+Stage timing
+------------
+
+Times are in clocks after P, the clock in which phase 0 of crossing n's slot
+is at the pins (for crossing 0 that is the clock of the orbit marker). The
+nominal trailer is at P+11. The table gives the clock in which each unit's
+output register holds slot s of crossing n.
+
+=============== ======== =============== =====================================
+Unit            Clocks   Slot s at       Group carried
+=============== ======== =============== =====================================
+ttc token       n/a      P+9+s           none (rx adds the data)
+rx              3        P+10+s          s
+cond            1        P+11+s          s
+sat             4        P+15+s          s
+lbuf            1        P+16+s          s-1
+win             2        P+18+s          s-1
+lmax            2        P+20+s          s-2
+sort.compact    2        P+22+s          s-2
+pu (subtract)   1        P+23+s          s-2
+cal             4        P+27+s          s-2
+sort.merge      10 + 1   P+38+s          s-2 (list after merging that group)
+tx              n/a      beat b at P+48+b
+=============== ======== =============== =====================================
+
+The last group reaches the merged list at P+49 (38 clocks after the nominal
+trailer). tx presents beat 0 at P+48 and reads the lists for beat 2 at
+P+50, so the latency is 37 clocks. The stage depths are the defines
+``SFJ_LAT_*`` in ``sfj_defs.vh``.
+
+rx also presents the raw aligned stream on its spy port: beat k of crossing
+n (header k = 0, data 1 to 10, trailer 11) at P+9+k. The per-crossing lane
+error flags leave rx with ``m_flags_valid`` high for one clock at P+21,
+with the crossing number.
+
+Unit interfaces
+---------------
+
+Tower vectors of a group are row-major: tower (k, c) of rows 4j to 4j+3 and
+sector columns 0 to 27 sits at element ``k*28 + c``. Window vectors hold
+columns 4 to 23 at element ``k*20 + (c-4)``, and candidate vectors hold the
+core columns 6 to 21 at element ``k*16 + (c-6)``. Buses that cover the three
+sizes place size s (0 for 5x5, 1 for 7x7, 2 for 9x9) in the most
+significant position, at element ``s*N + i``.
+
+============== ==================================================================
+Unit           Data out
+============== ==================================================================
+rx             aligned beat (1,344 bits); data beats of a zeroed lane are zero
+cond           conditioned ET (112 x 10), saturated and bad flags (112 each),
+               central ET of columns 4 to 23 (80 x 10), seed-pass bits (3 x 80)
+sat            ET table rows (112 x 17), saturated and bad counts (112 x 7 each),
+               central ET and seed bits passed through
+lbuf           per size and centre row, the bottom and top table rows (3 x 4 x 28
+               of each table), central ET and seed bits of the group
+win            window sums (3 x 80 x 17), has-saturated and has-bad (3 x 80),
+               central ET and seed bits
+lmax           candidate bits (3 x 64), window sum and flags of each core position
+sort.compact   16 slots per size (``SFJ_CS_*`` record)
+pu             16 slots per size with ET_sub added (``SFJ_PS_*`` record)
+cal            16 jets per size (``SFJ_JET_*`` record), slot order kept
+sort.merge     running top 12 per size, best first
+tx             output frame
+============== ==================================================================
+
+The bottom row selected by lbuf for size h and centre row c is
+``min(c+h, 39)``. The top row is ``max(c-h, 0) - 1``, and row -1 reads as
+zero. lbuf holds groups j+1, j and j-1 and the last row of group j-2 while
+it selects for group j.
+
+Storage
+-------
+
+Deskew buffers, the line buffer, the lmax row buffer and the active
+configuration copies are flops. Only the spy memories exceed 4,096 bits and
+sit behind the RAM wrapper.
