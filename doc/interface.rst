@@ -138,8 +138,10 @@ they hold, and searches again from the following clock. Words outside
 phases 0 to 6 are never taken as headers.
 
 A lane that enters no frame by the end of phase 6 is zeroed for that
-crossing. It is flagged crossing mismatch when any word in phases 0 to 6
-carried ``8'hA5`` in bits 47:40, and missing header otherwise. A zeroed lane
+crossing. It is flagged crossing mismatch when any word that it examined
+while searching in phases 0 to 6 carried ``8'hA5`` in bits 47:40, and
+missing header otherwise. Words taken as part of an earlier frame are not
+examined. A zeroed lane
 delivers ten data words of zero to the datapath. A skew that drops by d
 clocks from one crossing to the next puts the new header inside the old
 frame, so the new crossing is normally lost.
@@ -391,6 +393,19 @@ locking or relocking marker, ``LOCKED`` is set and ``RESYNCING`` cleared
 from M+2. ``SWAP_PENDING`` is set from t+2 after a ``SWAP_REQ`` write and
 cleared at M+2.
 
+The counters and ``LATENCY`` are updated a few clocks after their event,
+and a read inside that window may return the old or the new value. The
+lane counters count crossing n's flags between P+8 and P+50 of its slot,
+``MARKER_ERRORS`` counts a marker in clock m between m+2 and m+4,
+``LATENCY`` takes a measurement within 3 clocks after beat 0, and
+``ORBIT_COUNT`` changes within 2 clocks of the wrap. ``ORBIT_COUNT`` is
+cleared when the block locks and holds its value while resyncing.
+
+A ``SWAP_REQ`` write that completes in clock M or later, M being a
+swapping marker, is a new request for the next swap, so ``SWAP_PENDING``
+stays set. A ``RESYNC`` write whose action clock t+1 is the clock of a
+locking marker has no effect.
+
 ``ORBIT_LEN`` is read at each wrap of the crossing counter. A write of 0
 ends with PSLVERR. ``LAT_CLEAR`` returns ``LATENCY`` to its reset value.
 ``CNT_CLEAR`` clears ``MARKER_ERRORS`` and every lane counter.
@@ -456,7 +471,13 @@ row holds bits ``32w+31 : 32w`` of the 1,344-bit aligned beat. Output row
 12i+k holds beat k of that crossing's output frame, word w bits
 ``32w+31 : 32w`` of ``m_out_data``.
 
-``ARM`` (from idle or frozen) clears every valid bit and starts recording:
+``ARM`` and ``PLAY`` are accepted in idle or frozen, and ``STOP`` while
+armed or triggered. A ``SPY_CMD`` write with more than one bit set, or with
+a command that the state does not accept, ends with PSLVERR and has no
+effect, and a write of zero does nothing. Words 42 to 63 of an input row
+are not in the map.
+
+``ARM`` clears every valid bit and starts recording:
 each issued crossing goes to the next slot in turn, starting at slot 0,
 tagged with its crossing number, and its output frame goes to the same
 slot. A trigger is the first recorded crossing whose number equals the

@@ -1,0 +1,179 @@
+Reference model
+===============
+
+The reference model predicts, from an event file, every output frame and
+every APB response of the block, clock by clock. It is written in Python
+with NumPy from :doc:`interface` alone, and the testbench compares the
+design with it. The model, the event generator and the accuracy check are
+in ``dv/model``.
+
+Running the model
+-----------------
+
+You generate an event file, run the model on it and hand both files to the
+testbench:
+
+.. code-block:: text
+
+   python3 dv/model/gen_scenario.py --scenario basic --out build/model/basic.evt
+   python3 dv/model/sfj_model.py build/model/basic.evt build/model/basic.exp
+
+The generator takes ``--seed`` to override the scenario's own seed and
+``--crossings`` where a scenario has a crossing count. The model exits with
+status 2 when the event file puts something where the specification leaves
+the outcome open (see `Cases the model refuses`_), and with a Python error
+when one of its own checks fails. A 10,000-crossing file takes about 30 s.
+
+Event file
+----------
+
+An event file is text with one record a line. Fields are separated by
+spaces, ``#`` starts a comment, and numbers are decimal unless stated.
+The first line is ``sfj-events 1``.
+
+======================== ======================================================
+Record                   Meaning
+======================== ======================================================
+``RESET r``              ``rst_n`` is low in clocks 0 to r-1 (r at least 1)
+``IDLE n``               n more clocks with ``rst_n`` high, lanes zero, no
+                         marker; slot 0 starts at clock BASE = r + n
+``SLOT k x``             Starts slot k (consecutive from 0), clocks BASE+12k to
+                         BASE+12k+11; every lane header carries crossing x
+``MARK p``               ``orbit_marker`` high in phase p of the slot
+``SWEN v``               ``swap_enable`` = v from phase 0 of the slot on
+``RST p n``              ``rst_n`` low for n clocks from phase p
+``APB p W addr data s``  Write with its setup phase in phase p; addr 4 hex
+                         digits, data 8, strobes 1
+``APB p R addr``         Read with its setup phase in phase p
+``LANE i skew s``        Lane i's frame starts in phase s (0 to 6, default 0)
+``LANE i hdrx v``        Lane i's header carries crossing v
+``LANE i hdrm hh``       Lane i's header marker byte is hh instead of A5
+``LANE i crcbad``        Lane i's trailer CRC is inverted in bit 0
+``LANE i trlm hh``       Lane i's trailer marker byte is hh instead of 5A
+``LANE i off``           Lane i sends no frame in this slot
+``TOW i t0 ... t39``     Lane i's 40 towers, rows 0 to 39, 3 hex digits each
+``END n``                n clocks after the last slot, at least 80
+======================== ======================================================
+
+A lane frame is sent in the 12 clocks from its header, and a later frame
+replaces an earlier one from its header clock on. Clocks without a frame
+word carry zero. The trailer CRC is computed over words 0 to 10 before
+``crcbad`` is applied. Clock c means that the design samples the inputs,
+and the testbench samples the outputs, at rising edge c. A generated file
+starts an APB transfer at least 3 clocks after the previous one completes.
+
+Expected file
+-------------
+
+The expected file starts with ``sfj-expect 1`` and lists its records in
+time order, a frame before a response of the same clock:
+
+``F c b0 ... b11``
+   An output frame whose beat 0 is sampled in clock c, beat j in clock
+   c+j. Each beat is 64 hex digits of ``m_out_data[255:0]``, most
+   significant first.
+
+``R c data err``
+   The next APB transfer completes in clock c. data is ``PRDATA`` in 8 hex
+   digits, or ``xxxxxxxx`` for a write. err is ``PSLVERR``.
+
+A nibble written as ``x`` is not checked. The model writes it only where
+the specification gives no exact clock for an update, and a comment line
+above the record names the register. The testbench fails on a frame in
+another clock, a missing or extra frame, a differing beat,
+``m_out_valid`` outside a listed frame, and on any response that differs
+in clock, data or error.
+
+Open update clocks
+------------------
+
+For each of these the model computes the read value for every delay in
+the range, and marks the nibbles that differ.
+
+============================ ===================================== ===========
+Value                        Event                                 Delay range
+============================ ===================================== ===========
+Lane counters                Crossing with phase 0 in clock P      P+8 to P+50
+``MARKER_ERRORS``            Misplaced marker in clock m           m+2 to m+4
+``LATENCY``                  Beat 0 in clock B                     B to B+3
+``ORBIT_COUNT``              Wrap in clock W                       W to W+2
+``CROSSING`` phase           Locking marker in clock M             read in M+1
+``ORBIT_COUNT``              Resync until relock                   held or 0
+============================ ===================================== ===========
+
+A read that is far enough from these events is exact. Scenarios that check
+a counter value wait at least 51 clocks after the last lane error.
+
+Cases the model refuses
+-----------------------
+
+The model stops with an error instead of guessing in these cases:
+
+* a reset that starts while a frame is on the output, because the
+  expected file cannot list a cut frame;
+* an APB transfer whose setup or completion falls in reset;
+* a spy memory access or a ``SPY_CMD`` write, because the spy is not
+  modelled yet (its registers read their reset values);
+* an ``ORBIT_LEN`` write that completes within 3 clocks of a wrap or lock;
+* a ``SWAP_REQ`` that acts one or two clocks after a swapping marker;
+* a reset within two clocks of a swap, or a frame that runs past the end of
+  the file.
+
+Independent checks
+------------------
+
+Every run compares the model with a second implementation and fails on any
+difference:
+
+* window sums of the summed-area table (held modulo 2^17) against
+  ``scipy.ndimage.uniform_filter`` with zero padding, every crossing and
+  size;
+* every lane CRC and frame CRC of the table-driven CRC against ``zlib``;
+* the vectorized local maxima against a position-by-position search of the
+  24 neighbours, and every list against Python's sort, on 256 crossings
+  spread over the run (every crossing in a shorter run).
+
+Scenarios
+---------
+
+Each scenario has a fixed seed. ``gen_scenario.py`` lists them in its
+docstring, and each event file names its scenario and seed in a comment.
+
+======================= ==========================================================
+Scenario                Content
+======================= ==========================================================
+``basic``               A few crossings with a few jets, reset configuration
+``random``              Random physics and configuration, skews 0 to 6 that change
+``full_occupancy``      10,000 busy crossings for the latency target
+``lone_tower``          Lone towers, one candidate at the tower at every size
+``compact_jet``         3x3 and 2x2 jets, one candidate at the peak
+``plateau``             Flat blocks of equal towers, one candidate each
+``eta_edge``            Jets on rows 0, 1, 38 and 39 over pileup, seeds 20
+``core_halo``           Jets on columns 5, 6, 21 and 22, saturated halo towers
+``pileup_above``        Pileup above the window sum, ET_sub clamped at zero
+``lane_errors``         Header, trailer and skew faults, the suspect reach
+``stuck_tower``         A data word that reads 8'hA5 where a header was lost
+``swap_badcrc``         Swaps at orbit markers with a bad-CRC lane, busy window
+``swap_enable``         A pending swap held by ``swap_enable`` for one marker
+``marker_errors``       Late, stray and missing markers, long and short orbits
+``marker_saturate``     ``MARKER_ERRORS`` counting to 65535 and holding
+``orbit_wrap``          Orbits of 5, 7, 1 and 4095 crossings
+``resync``              ``RESYNC`` acting in each phase, with and without a swap
+``reset_mid``           Resets with crossings in flight, first-clock accesses
+``registers``           Reset values, strobes, errors, clears meeting events
+``accuracy``            10,000 crossings for the ET accuracy target
+``review_*``            The worked cases of the design review
+======================= ==========================================================
+
+The ``review_*`` event files are also kept in ``dv/tests/cases``.
+
+Accuracy
+--------
+
+``accuracy.py EVENTS FRAMES`` reads the event file and the frames that the
+design sent, in the ``F`` format above. For every listed jet it computes
+the calibrated, pileup-subtracted ET in double precision from the delivered
+towers, with real row means and the ET bin from the raw window sum, and
+compares it with the reported ET. The target is 99.9% of jets within 1 LSB
+and every jet within 2 LSB. The script exits non-zero when the target is
+missed or no jet was compared, and ``make accuracy`` runs it.

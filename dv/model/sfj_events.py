@@ -1,0 +1,329 @@
+"""sandflat-jf event files"""
+
+import zlib
+
+import numpy as np
+
+LANES = 28
+ROWS = 40
+SLOT_CLOCKS = 12
+MAX_SKEW = 6
+HEADER_MARKER = 0xA5
+TRAILER_MARKER = 0x5A
+EVENT_TITLE = "sfj-events 1"
+
+
+class Slot:
+    def __init__(self, xnum):
+        self.xnum = xnum
+        self.marks = []
+        self.swen = None
+        self.resets = []
+        self.apb = []
+        self.comments = []
+
+
+class Events:
+    """One event file: timing records per slot and lane frames as arrays."""
+
+    def __init__(self, slots=0, reset=4, idle=8, end=96):
+        self.reset = reset
+        self.idle = idle
+        self.end = end
+        self.slots = [Slot(k % 4096) for k in range(slots)]
+        self.comments = []
+        self._alloc(slots)
+
+    def _alloc(self, count):
+        self.skew = np.zeros((count, LANES), np.int8)
+        self.hdrx = np.full((count, LANES), -1, np.int32)
+        self.hdrm = np.full((count, LANES), HEADER_MARKER, np.int16)
+        self.trlm = np.full((count, LANES), TRAILER_MARKER, np.int16)
+        self.crcbad = np.zeros((count, LANES), bool)
+        self.off = np.zeros((count, LANES), bool)
+        self.towers = np.zeros((count, LANES, ROWS), np.uint16)
+
+    @property
+    def base(self):
+        return self.reset + self.idle
+
+    @property
+    def clocks(self):
+        return self.base + SLOT_CLOCKS * len(self.slots) + self.end
+
+    def slot_clock(self, slot, phase=0):
+        return self.base + SLOT_CLOCKS * slot + phase
+
+    def locate(self, clock):
+        """Slot and phase of an absolute clock."""
+        slot, phase = divmod(clock - self.base, SLOT_CLOCKS)
+        if clock < self.base or slot >= len(self.slots):
+            raise ValueError(f"clock {clock} is outside the slots")
+        return slot, phase
+
+
+# Reading
+
+HEX_VALUE = np.full(256, 255, np.uint8)
+for _digit, _char in enumerate("0123456789abcdef"):
+    HEX_VALUE[ord(_char)] = _digit
+    HEX_VALUE[ord(_char.upper())] = _digit
+
+
+def _hex_towers(tails):
+    """Decode TOW tails, each 40 three-digit hex numbers joined by single spaces."""
+    width = ROWS * 4 - 1
+    if any(len(t) != width for t in tails):
+        bad = next(i for i, t in enumerate(tails) if len(t) != width)
+        raise ValueError(f"TOW record {bad}: expected {ROWS} towers of three hex digits")
+    text = np.frombuffer((" ".join(tails) + " ").encode(), np.uint8).reshape(len(tails), ROWS, 4)
+    digits = HEX_VALUE[text[:, :, :3]].astype(np.uint16)
+    if (digits == 255).any() or (text[:, :, 3] != ord(" ")).any():
+        raise ValueError("a TOW record holds a tower that is not three hex digits")
+    return (digits[:, :, 0] << 8) | (digits[:, :, 1] << 4) | digits[:, :, 2]
+
+
+def read(path):
+    with open(path) as handle:
+        lines = handle.read().splitlines()
+    if not lines or lines[0].split("#")[0].strip() != EVENT_TITLE:
+        raise ValueError(f"{path}: first line is not '{EVENT_TITLE}'")
+
+    # Split records first so that the lane arrays can be sized once
+    records = []
+    slot_count = 0
+    for number, line in enumerate(lines[1:], 2):
+        # Take the common TOW record apart without splitting every tower
+        if line.startswith("TOW ") and "#" not in line:
+            head, lane, tail = line.split(" ", 2)
+            tail = tail.strip()
+            if len(tail) != ROWS * 4 - 1:
+                tail = " ".join(tail.split())
+            records.append((number, (head, lane, tail)))
+            continue
+        body = line.split("#", 1)[0].split()
+        if not body:
+            continue
+        records.append((number, body))
+        if body[0] == "SLOT":
+            slot_count += 1
+
+    events = Events(0)
+    events._alloc(slot_count)
+    events.reset = events.idle = events.end = None
+    current = -1
+    tower_rows = []
+    tower_keys = []
+    for number, body in records:
+        try:
+            key = body[0]
+            if key == "RESET":
+                events.reset = int(body[1])
+                if events.reset < 1:
+                    raise ValueError("RESET must be at least 1")
+            elif key == "IDLE":
+                events.idle = int(body[1])
+            elif key == "SLOT":
+                k, x = int(body[1]), int(body[2])
+                if k != current + 1:
+                    raise ValueError(f"slot {k} follows slot {current}")
+                if not 0 <= x < 4096:
+                    raise ValueError("crossing number out of range")
+                current = k
+                events.slots.append(Slot(x))
+            elif key == "END":
+                events.end = int(body[1])
+            else:
+                if current < 0:
+                    raise ValueError(f"{key} before the first SLOT")
+                slot = events.slots[current]
+                if key == "MARK":
+                    slot.marks.append(_phase(body[1]))
+                elif key == "SWEN":
+                    slot.swen = int(body[1]) & 1
+                elif key == "RST":
+                    slot.resets.append((_phase(body[1]), int(body[2])))
+                elif key == "APB":
+                    phase = _phase(body[1])
+                    if body[2] == "W":
+                        slot.apb.append((phase, "W", int(body[3], 16), int(body[4], 16), int(body[5], 16)))
+                    elif body[2] == "R":
+                        slot.apb.append((phase, "R", int(body[3], 16), 0, 0))
+                    else:
+                        raise ValueError("APB kind must be W or R")
+                elif key == "LANE":
+                    _lane_record(events, current, body)
+                elif key == "TOW":
+                    lane = int(body[1])
+                    tower_keys.append((current, lane))
+                    if not 0 <= lane < LANES:
+                        raise ValueError("lane out of range")
+                    tower_rows.append(body[2] if len(body) == 3 else " ".join(body[2:]))
+                else:
+                    raise ValueError(f"unknown record {key}")
+        except (ValueError, IndexError) as error:
+            raise ValueError(f"{path}:{number}: {error}") from None
+
+    if events.reset is None or events.idle is None or events.end is None:
+        raise ValueError(f"{path}: RESET, IDLE and END are all required")
+    if tower_keys:
+        keys = np.array(tower_keys)
+        try:
+            events.towers[keys[:, 0], keys[:, 1]] = _hex_towers(tower_rows)
+        except ValueError as error:
+            raise ValueError(f"{path}: {error}") from None
+    return events
+
+
+def _phase(text):
+    phase = int(text)
+    if not 0 <= phase < SLOT_CLOCKS:
+        raise ValueError("phase out of range")
+    return phase
+
+
+def _lane_record(events, slot, body):
+    lane = int(body[1])
+    if not 0 <= lane < LANES:
+        raise ValueError("lane out of range")
+    what = body[2]
+    if what == "skew":
+        skew = int(body[3])
+        if not 0 <= skew <= MAX_SKEW:
+            raise ValueError("skew out of range")
+        events.skew[slot, lane] = skew
+    elif what == "hdrx":
+        events.hdrx[slot, lane] = int(body[3]) & 0xFFF
+    elif what == "hdrm":
+        events.hdrm[slot, lane] = int(body[3], 16) & 0xFF
+    elif what == "trlm":
+        events.trlm[slot, lane] = int(body[3], 16) & 0xFF
+    elif what == "crcbad":
+        events.crcbad[slot, lane] = True
+    elif what == "off":
+        events.off[slot, lane] = True
+    else:
+        raise ValueError(f"unknown lane option {what}")
+
+
+# Writing
+
+def write(events, path, progress=None):
+    with open(path, "w") as out:
+        out.write(EVENT_TITLE + "\n")
+        for comment in events.comments:
+            out.write(f"# {comment}\n")
+        out.write(f"RESET {events.reset}\n")
+        out.write(f"IDLE {events.idle}\n")
+        for k, slot in enumerate(events.slots):
+            if progress and k and k % 2000 == 0:
+                progress(k)
+            for comment in slot.comments:
+                out.write(f"# {comment}\n")
+            out.write(f"SLOT {k} {slot.xnum}\n")
+            for phase in sorted(slot.marks):
+                out.write(f"MARK {phase}\n")
+            if slot.swen is not None:
+                out.write(f"SWEN {slot.swen}\n")
+            for phase, count in slot.resets:
+                out.write(f"RST {phase} {count}\n")
+            for phase, kind, addr, data, strb in sorted(slot.apb, key=lambda a: a[0]):
+                if kind == "W":
+                    out.write(f"APB {phase} W {addr:04x} {data:08x} {strb:x}\n")
+                else:
+                    out.write(f"APB {phase} R {addr:04x}\n")
+            for lane in range(LANES):
+                if events.skew[k, lane]:
+                    out.write(f"LANE {lane} skew {events.skew[k, lane]}\n")
+                if events.hdrx[k, lane] >= 0:
+                    out.write(f"LANE {lane} hdrx {events.hdrx[k, lane]}\n")
+                if events.hdrm[k, lane] != HEADER_MARKER:
+                    out.write(f"LANE {lane} hdrm {events.hdrm[k, lane]:02x}\n")
+                if events.crcbad[k, lane]:
+                    out.write(f"LANE {lane} crcbad\n")
+                if events.trlm[k, lane] != TRAILER_MARKER:
+                    out.write(f"LANE {lane} trlm {events.trlm[k, lane]:02x}\n")
+                if events.off[k, lane]:
+                    out.write(f"LANE {lane} off\n")
+            busy = np.flatnonzero(events.towers[k].any(axis=1))
+            for lane in busy:
+                out.write(f"TOW {lane} " + " ".join(f"{t:03x}" for t in events.towers[k, lane].tolist()) + "\n")
+        out.write(f"END {events.end}\n")
+
+
+# Word streams
+
+class Streams:
+    def __init__(self, clocks):
+        self.clocks = clocks
+        # Pad past the end so that a frame entered late can still be sliced
+        self.words = np.zeros((clocks + 32, LANES), np.uint64)
+        self.rst_low = np.zeros(clocks, bool)
+        self.marker = np.zeros(clocks, bool)
+        self.swap_enable = np.zeros(clocks, bool)
+        self.apb = []
+
+
+def lane_frames(events):
+    """Words 0 to 11 of every lane frame, before any crcbad, trailer CRC included."""
+    count = len(events.slots)
+    xnum = np.array([s.xnum for s in events.slots], np.int64)
+    frames = np.zeros((count, LANES, 12), np.uint64)
+
+    # Header
+    header_x = np.where(events.hdrx >= 0, events.hdrx, xnum[:, None]).astype(np.uint64) & np.uint64(0xFFF)
+    frames[:, :, 0] = (events.hdrm.astype(np.uint64) << np.uint64(40)) | header_x
+
+    # Data words
+    towers = events.towers.astype(np.uint64).reshape(count, LANES, 10, 4)
+    for m in range(4):
+        frames[:, :, 1:11] |= towers[:, :, :, m] << np.uint64(12 * m)
+
+    # Trailer
+    crc = lane_crc_zlib(frames[:, :, :11].reshape(-1, 11)).reshape(count, LANES)
+    crc ^= events.crcbad.astype(np.uint64)
+    frames[:, :, 11] = (events.trlm.astype(np.uint64) << np.uint64(40)) | crc
+    return frames
+
+
+def lane_crc_zlib(words):
+    """zlib CRC-32 of each row of 11 words, six bytes a word, LSB first."""
+    raw = np.ascontiguousarray(words.astype("<u8")).view(np.uint8).reshape(len(words), -1, 8)[:, :, :6]
+    raw = np.ascontiguousarray(raw).reshape(len(words), -1)
+    return np.fromiter((zlib.crc32(row.tobytes()) for row in raw), np.uint64, len(words))
+
+
+def build_streams(events):
+    streams = Streams(events.clocks)
+    base = events.base
+
+    # Reset and control pins
+    streams.rst_low[: events.reset] = True
+    swap_enable = False
+    for k, slot in enumerate(events.slots):
+        start = base + SLOT_CLOCKS * k
+        if slot.swen is not None:
+            swap_enable = bool(slot.swen)
+        streams.swap_enable[start : start + SLOT_CLOCKS] = swap_enable
+        for phase in slot.marks:
+            streams.marker[start + phase] = True
+        for phase, count in slot.resets:
+            streams.rst_low[start + phase : start + phase + count] = True
+        for phase, kind, addr, data, strb in slot.apb:
+            streams.apb.append((start + phase, kind, addr, data, strb))
+    streams.swap_enable[base + SLOT_CLOCKS * len(events.slots) :] = swap_enable
+    streams.apb.sort(key=lambda a: a[0])
+
+    # Lane words, slot by slot so that a later header cuts the earlier frame
+    frames = lane_frames(events)
+    offsets = np.arange(12)
+    lanes = np.arange(LANES)
+    for k in range(len(events.slots)):
+        sending = ~events.off[k]
+        if not sending.any():
+            continue
+        start = base + SLOT_CLOCKS * k + events.skew[k].astype(np.int64)
+        clocks = start[sending, None] + offsets
+        streams.words[clocks, lanes[sending, None]] = frames[k, sending]
+    streams.words[streams.clocks :] = 0
+    return streams
