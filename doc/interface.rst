@@ -138,10 +138,9 @@ they hold, and searches again from the following clock. Words outside
 phases 0 to 6 are never taken as headers.
 
 A lane that enters no frame by the end of phase 6 is zeroed for that
-crossing. It is flagged crossing mismatch when any word that it examined
-while searching in phases 0 to 6 carried ``8'hA5`` in bits 47:40, and
-missing header otherwise. Words taken as part of an earlier frame are not
-examined. A zeroed lane
+crossing. It is flagged crossing mismatch when any word in phases 0 to 6
+carried ``8'hA5`` in bits 47:40, even a word taken as part of an earlier
+frame, and missing header otherwise. A zeroed lane
 delivers ten data words of zero to the datapath. A skew that drops by d
 clocks from one crossing to the next puts the new header inside the old
 frame, so the new crossing is normally lost.
@@ -404,7 +403,7 @@ cleared when the block locks and holds its value while resyncing.
 A ``SWAP_REQ`` write that completes in clock M or later, M being a
 swapping marker, is a new request for the next swap, so ``SWAP_PENDING``
 stays set. A ``RESYNC`` write whose action clock t+1 is the clock of a
-locking marker has no effect.
+locking marker or the clock after it has no effect.
 
 ``ORBIT_LEN`` is read at each wrap of the crossing counter. A write of 0
 ends with PSLVERR. ``LAT_CLEAR`` returns ``LATENCY`` to its reset value.

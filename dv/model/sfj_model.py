@@ -191,14 +191,13 @@ class Receivers:
     def receive(self, index, start, xnum):
         window = self.words[start : start + 7]
         marker = (window >> np.uint64(40)) & np.uint64(0xFF)
-        searching = (start + self.search) >= self.busy_until
         header = (marker == 0xA5) & ((window & np.uint64(0xFFF)) == xnum)
-        header &= searching
+        header &= (start + self.search) >= self.busy_until
         entered = header.any(axis=0)
         first = start + np.argmax(header, axis=0)
 
         # Zeroed lanes and their flag
-        seen = ((marker == 0xA5) & searching).any(axis=0)
+        seen = (marker == 0xA5).any(axis=0)
         self.entered[index] = entered
         self.mismatch[index] = ~entered & seen
         self.missing[index] = ~entered & ~seen
@@ -339,12 +338,14 @@ class Model:
 
     def _act(self, clock, bits):
         if bits & 1:
+            # A request acting right after a swap is a new one for the next swap
             if self.swap_clock is not None and clock in (self.swap_clock + 1, self.swap_clock + 2):
-                raise Ambiguous(f"SWAP_REQ acting in clock {clock} meets the swap in clock {self.swap_clock}")
-            if not self.pending:
+                self.pending = True
+                self._status_change(self.swap_clock + 2, STATUS_PENDING, 1)
+            elif not self.pending:
                 self.pending = True
                 self._status_change(clock + 1, STATUS_PENDING, 1)
-        if bits & 2 and self.mode == "locked":
+        if bits & 2 and self.mode == "locked" and clock > self.lock_clock + 1:
             self.mode = "resync"
             self.resync_clock = clock
             self.ignore_until = clock - self.phase + RESYNC_IGNORE

@@ -1,0 +1,2 @@
++incdir+rtl
+rtl/chk/sfj_rx_chk.sv

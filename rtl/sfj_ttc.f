@@ -1,0 +1,2 @@
++incdir+rtl
+rtl/ttc/sfj_ttc.v
