@@ -471,7 +471,10 @@ row holds bits ``32w+31 : 32w`` of the 1,344-bit aligned beat. Output row
 ``32w+31 : 32w`` of ``m_out_data``.
 
 ``ARM`` and ``PLAY`` are accepted in idle or frozen, and ``STOP`` while
-armed or triggered. A ``SPY_CMD`` write with more than one bit set, or with
+armed, triggered or playing. ``STOP`` during playback cancels a run that
+is still waiting for its start crossing and ends a running one after the
+crossing in progress. ``ARM`` also clears the trigger slot and crossing in
+``SPY_STATUS``. A ``SPY_CMD`` write with more than one bit set, or with
 a command that the state does not accept, ends with PSLVERR and has no
 effect, and a write of zero does nothing. Words 42 to 63 of an input row
 are not in the map.

@@ -1,0 +1,150 @@
+// Register block checker
+`include "sfj_defs.vh"
+
+module sfj_csr_chk #(
+    parameter int COUNTERS = 85,
+    parameter int COUNT_W  = 16
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        s_apb_psel,
+    input logic                        s_apb_penable,
+    input logic                        s_apb_pready,
+    input logic                        s_apb_pslverr,
+    input logic                        m_swap_req,
+    input logic                        m_resync,
+    input logic                        m_lat_clear,
+    input logic                        cnt_clear,
+    input logic [COUNTERS*COUNT_W-1:0] counts,
+    input logic                        s_flags_valid,
+    input logic                        tok_valid,
+    input logic                        tok_first,
+    input logic [                 3:0] tok_slot,
+    input logic                        s_spy_in_valid,
+    input logic [                 3:0] s_spy_in_beat,
+    input logic                        m_spy_rec,
+    input logic [                 1:0] spy_state,
+    input logic                        m_play_valid,
+    input logic                        ram_capture,
+    input logic                        ram_play,
+    input logic                        ram_apb_read,
+    input logic                        ram_apb_write
+);
+
+  localparam logic [1:0] ST_ARMED = 2'd1;
+  localparam logic [1:0] ST_TRIGGERED = 2'd2;
+  localparam int FLAGS_DELAY = 12;
+
+  // Delay first tokens to the clock of their lane flags
+  logic [FLAGS_DELAY-1:0] first_delay;
+  always_ff @(posedge clk) begin
+    first_delay <= {first_delay[FLAGS_DELAY-2:0], tok_valid & tok_first};
+  end
+
+  // APB handshake
+  a_no_ready_after_reset :
+  assert property (@(posedge clk) !rst_n |=> !s_apb_pready);
+
+  a_error_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pslverr |-> s_apb_pready);
+
+  a_ready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_apb_pready |-> s_apb_psel && s_apb_penable);
+
+  a_ready_one_clock :
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pready |=> !s_apb_pready);
+
+  a_wait_states :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_apb_psel && s_apb_penable && !s_apb_pready |-> ##[1:4] s_apb_pready);
+
+  // Command pulses
+  a_swap_req_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) m_swap_req |=> !m_swap_req);
+
+  a_resync_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) m_resync |=> !m_resync);
+
+  a_lat_clear_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) m_lat_clear |=> !m_lat_clear);
+
+  a_cnt_clear_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_clear |=> !cnt_clear);
+
+  // Counters step by at most one and never wrap
+  logic clear_prev;
+  logic prev_valid;
+  always_ff @(posedge clk) begin
+    clear_prev <= cnt_clear;
+    prev_valid <= rst_n;
+  end
+
+  for (genvar counter = 0; counter < COUNTERS; counter++) begin : g_counter
+    wire  [COUNT_W-1:0] count = counts[COUNT_W*counter+:COUNT_W];
+    logic [COUNT_W-1:0] count_prev;
+    always_ff @(posedge clk) begin
+      count_prev <= count;
+    end
+
+    a_count_step :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     prev_valid && !clear_prev |->
+                     count == count_prev || {1'b0, count} == {1'b0, count_prev} + 1'b1);
+
+    a_count_clear :
+    assert property (@(posedge clk) disable iff (!rst_n) prev_valid && clear_prev |-> count <= 1);
+  end
+
+  // Timing that the spy relies on
+  a_flags_after_first_token :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_flags_valid |-> first_delay[FLAGS_DELAY-1]);
+
+  a_spy_beat_matches_token :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_spy_in_valid |-> tok_valid && tok_slot == s_spy_in_beat);
+
+  // Spy ring and playback
+  a_record_while_capturing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_spy_rec |-> spy_state == ST_ARMED || spy_state == ST_TRIGGERED);
+
+  a_play_whole_crossing :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      m_play_valid
+  ) |-> m_play_valid [* `SFJ_BEATS]);
+
+  a_one_memory_user :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {ram_capture, ram_play, ram_apb_read, ram_apb_write}
+  ));
+
+endmodule
+
+bind sfj_csr sfj_csr_chk u_sfj_csr_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_apb_psel    (s_apb_psel),
+    .s_apb_penable (s_apb_penable),
+    .s_apb_pready  (s_apb_pready),
+    .s_apb_pslverr (s_apb_pslverr),
+    .m_swap_req    (m_swap_req),
+    .m_resync      (m_resync),
+    .m_lat_clear   (m_lat_clear),
+    .cnt_clear     (cnt_clear_reg),
+    .counts        (u_cnt.count_reg),
+    .s_flags_valid (s_flags_valid),
+    .tok_valid     (s_tok[`SFJ_TOK_VALID]),
+    .tok_first     (s_tok[`SFJ_TOK_FIRST]),
+    .tok_slot      (s_tok[`SFJ_TOK_SLOT]),
+    .s_spy_in_valid(s_spy_in_valid),
+    .s_spy_in_beat (s_spy_in_beat),
+    .m_spy_rec     (m_spy_rec),
+    .spy_state     (u_spy.state_reg),
+    .m_play_valid  (m_play_valid),
+    .ram_capture   (u_spy.u_mem.s_in_write),
+    .ram_play      (u_spy.u_mem.s_play_read),
+    .ram_apb_read  (u_spy.u_mem.s_mem_start),
+    .ram_apb_write (u_spy.u_mem.write_back)
+);

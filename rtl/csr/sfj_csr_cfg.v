@@ -1,0 +1,192 @@
+// Shadow configuration registers
+`include "sfj_defs.vh"
+
+module sfj_csr_cfg (
+    input  wire                                   clk,
+    input  wire                                   rst_n,
+    input  wire [            `SFJ_APB_ADDR_W-3:0] s_word_addr,
+    input  wire                                   s_write,
+    input  wire                                   s_write_apply,
+    input  wire [                           31:0] s_wdata,
+    input  wire [                           31:0] s_wmask,
+    input  wire                                   s_swap_busy,
+    output reg                                    m_hit,
+    output wire                                   m_refuse,
+    output reg  [                           31:0] m_rdata,
+    output wire [                  `SFJ_ET_W-1:0] m_cfg_noise,
+    output wire [                  `SFJ_ET_W-1:0] m_cfg_cap,
+    output wire [       `SFJ_SIZES*`SFJ_ET_W-1:0] m_cfg_seed,
+    output wire [   `SFJ_SIZES*`SFJ_JET_ET_W-1:0] m_cfg_sum_thr,
+    output wire [`SFJ_CNT_THRS*`SFJ_JET_ET_W-1:0] m_cfg_cnt_thr,
+    output wire [      `SFJ_EDGES*`SFJ_SUM_W-1:0] m_cfg_edge,
+    output wire [             `SFJ_MASK_BITS-1:0] m_cfg_mask,
+    output wire [     `SFJ_COEFS*`SFJ_COEF_W-1:0] m_cfg_coef
+);
+
+  localparam integer WORD_ADDR_W = `SFJ_APB_ADDR_W - 2;
+  localparam integer SIZES = `SFJ_SIZES;
+  localparam integer ET_W = `SFJ_ET_W;
+  localparam integer THR_W = `SFJ_JET_ET_W;
+  localparam integer CNT_THRS = `SFJ_CNT_THRS;
+  localparam integer EDGE_W = `SFJ_SUM_W;
+  localparam integer EDGES = `SFJ_EDGES;
+  localparam integer MASK_BITS = `SFJ_MASK_BITS;
+  localparam integer MASK_WORDS = MASK_BITS / 32;
+  localparam [1:0] SIZE_END = `SFJ_SIZES;
+  localparam [2:0] EDGE_END = `SFJ_ET_EDGES;
+  localparam [5:0] MASK_END = 6'd35;
+  localparam [7:0] COEF_END = `SFJ_COEFS;
+  localparam integer COEF_W = `SFJ_COEF_W;
+  localparam integer COEFS = `SFJ_COEFS;
+
+  // Reset values
+  localparam [ET_W-1:0] NOISE_RESET = 10'd0;
+  localparam [ET_W-1:0] CAP_RESET = 10'd0;
+  localparam [ET_W-1:0] SEED_RESET = 10'd10;
+  localparam [THR_W-1:0] THR_RESET = 14'd0;
+  localparam [EDGE_W-1:0] EDGE_RESET = 17'h1FFFF;
+  localparam [COEF_W-1:0] COEF_RESET = 12'h400;
+
+  // Word addresses
+  localparam [WORD_ADDR_W-1:0] ADDR_NOISE = 14'h0010;
+  localparam [WORD_ADDR_W-1:0] ADDR_CAP = 14'h0011;
+  localparam [WORD_ADDR_W-1:0] ADDR_SEED = 14'h0012;
+  localparam [WORD_ADDR_W-1:0] ADDR_SUM_THR = 14'h0016;
+  localparam [WORD_ADDR_W-1:0] ADDR_CNT_THR = 14'h001C;
+  localparam [WORD_ADDR_W-7:0] PAGE_EDGE = 8'h01;
+  localparam [WORD_ADDR_W-7:0] PAGE_MASK = 8'h02;
+  localparam [WORD_ADDR_W-9:0] PAGE_COEF = 6'h01;
+
+  reg [ET_W-1:0] noise_reg;
+  reg [ET_W-1:0] cap_reg;
+  reg [SIZES*ET_W-1:0] seed_reg;
+  reg [SIZES*THR_W-1:0] sum_thr_reg;
+  reg [CNT_THRS*THR_W-1:0] cnt_thr_reg;
+  reg [EDGES*EDGE_W-1:0] edge_reg;
+  reg [MASK_BITS-1:0] mask_reg;
+  reg [COEFS*COEF_W-1:0] coef_reg;
+
+  // Decode the edge, mask and coefficient pages
+  wire [1:0] edge_size = s_word_addr[4:3];
+  wire [2:0] edge_number = s_word_addr[2:0];
+  wire [4:0] edge_index = {edge_size, 3'd0} - {3'd0, edge_size} + {2'd0, edge_number};
+  wire edge_sel = (s_word_addr[WORD_ADDR_W-1:6] == PAGE_EDGE) & ~s_word_addr[5] &
+                  (edge_size < SIZE_END) & (edge_number < EDGE_END);
+
+  wire [5:0] mask_index = s_word_addr[5:0];
+  wire mask_sel = (s_word_addr[WORD_ADDR_W-1:6] == PAGE_MASK) & (mask_index < MASK_END);
+
+  wire [7:0] coef_index = s_word_addr[7:0];
+  wire coef_sel = (s_word_addr[WORD_ADDR_W-1:8] == PAGE_COEF) & (coef_index < COEF_END);
+
+  // Read the addressed register
+  // The selects are exclusive, so the words are ORed rather than prioritized.
+  integer index;
+  reg select;
+  always @* begin
+    m_hit   = edge_sel | mask_sel | coef_sel;
+    m_rdata = 32'd0;
+    select  = s_word_addr == ADDR_NOISE;
+    m_hit   = m_hit | select;
+    m_rdata = m_rdata | ({32{select}} & {{(32 - ET_W) {1'b0}}, noise_reg});
+    select  = s_word_addr == ADDR_CAP;
+    m_hit   = m_hit | select;
+    m_rdata = m_rdata | ({32{select}} & {{(32 - ET_W) {1'b0}}, cap_reg});
+    for (index = 0; index < SIZES; index = index + 1) begin
+      select = s_word_addr == ADDR_SEED + index[WORD_ADDR_W-1:0];
+      m_hit = m_hit | select;
+      m_rdata = m_rdata | ({32{select}} & {{(32 - ET_W) {1'b0}}, seed_reg[ET_W*index+:ET_W]});
+      select = s_word_addr == ADDR_SUM_THR + index[WORD_ADDR_W-1:0];
+      m_hit = m_hit | select;
+      m_rdata = m_rdata | ({32{select}} & {{(32 - THR_W) {1'b0}}, sum_thr_reg[THR_W*index+:THR_W]});
+    end
+    for (index = 0; index < CNT_THRS; index = index + 1) begin
+      select = s_word_addr == ADDR_CNT_THR + index[WORD_ADDR_W-1:0];
+      m_hit = m_hit | select;
+      m_rdata = m_rdata | ({32{select}} & {{(32 - THR_W) {1'b0}}, cnt_thr_reg[THR_W*index+:THR_W]});
+    end
+    for (index = 0; index < EDGES; index = index + 1) begin
+      select = edge_sel & (edge_index == index[4:0]);
+      m_rdata = m_rdata | ({32{select}} & {{(32 - EDGE_W) {1'b0}}, edge_reg[EDGE_W*index+:EDGE_W]});
+    end
+    for (index = 0; index < MASK_WORDS; index = index + 1) begin
+      select  = mask_sel & (mask_index == index[5:0]);
+      m_rdata = m_rdata | ({32{select}} & mask_reg[32*index+:32]);
+    end
+    for (index = 0; index < COEFS; index = index + 1) begin
+      select = coef_sel & (coef_index == index[7:0]);
+      m_rdata = m_rdata | ({32{select}} & {{(32 - COEF_W) {1'b0}}, coef_reg[COEF_W*index+:COEF_W]});
+    end
+  end
+
+  // Refuse shadow writes while a swap is busy
+  assign m_refuse = m_hit & s_write & s_swap_busy;
+
+  // Write the addressed register, bytes under their strobes
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      noise_reg   <= NOISE_RESET;
+      cap_reg     <= CAP_RESET;
+      seed_reg    <= {SIZES{SEED_RESET}};
+      sum_thr_reg <= {SIZES{THR_RESET}};
+      cnt_thr_reg <= {CNT_THRS{THR_RESET}};
+      edge_reg    <= {EDGES{EDGE_RESET}};
+      mask_reg    <= {MASK_BITS{1'b0}};
+      coef_reg    <= {COEFS{COEF_RESET}};
+    end else if (s_write_apply) begin
+      if (s_word_addr == ADDR_NOISE) begin
+        noise_reg <= (noise_reg & ~s_wmask[ET_W-1:0]) | (s_wdata[ET_W-1:0] & s_wmask[ET_W-1:0]);
+      end
+      if (s_word_addr == ADDR_CAP) begin
+        cap_reg <= (cap_reg & ~s_wmask[ET_W-1:0]) | (s_wdata[ET_W-1:0] & s_wmask[ET_W-1:0]);
+      end
+      for (index = 0; index < SIZES; index = index + 1) begin
+        if (s_word_addr == ADDR_SEED + index[WORD_ADDR_W-1:0]) begin
+          seed_reg[ET_W*index+:ET_W] <= (seed_reg[ET_W*index+:ET_W] & ~s_wmask[ET_W-1:0]) |
+                                        (s_wdata[ET_W-1:0] & s_wmask[ET_W-1:0]);
+        end
+        if (s_word_addr == ADDR_SUM_THR + index[WORD_ADDR_W-1:0]) begin
+          sum_thr_reg[THR_W*index+:THR_W] <= (sum_thr_reg[THR_W*index+:THR_W] &
+                                              ~s_wmask[THR_W-1:0]) |
+                                             (s_wdata[THR_W-1:0] & s_wmask[THR_W-1:0]);
+        end
+      end
+      for (index = 0; index < CNT_THRS; index = index + 1) begin
+        if (s_word_addr == ADDR_CNT_THR + index[WORD_ADDR_W-1:0]) begin
+          cnt_thr_reg[THR_W*index+:THR_W] <= (cnt_thr_reg[THR_W*index+:THR_W] &
+                                              ~s_wmask[THR_W-1:0]) |
+                                             (s_wdata[THR_W-1:0] & s_wmask[THR_W-1:0]);
+        end
+      end
+      for (index = 0; index < EDGES; index = index + 1) begin
+        if (edge_sel && edge_index == index[4:0]) begin
+          edge_reg[EDGE_W*index+:EDGE_W] <= (edge_reg[EDGE_W*index+:EDGE_W] &
+                                             ~s_wmask[EDGE_W-1:0]) |
+                                            (s_wdata[EDGE_W-1:0] & s_wmask[EDGE_W-1:0]);
+        end
+      end
+      for (index = 0; index < MASK_WORDS; index = index + 1) begin
+        if (mask_sel && mask_index == index[5:0]) begin
+          mask_reg[32*index+:32] <= (mask_reg[32*index+:32] & ~s_wmask) | (s_wdata & s_wmask);
+        end
+      end
+      for (index = 0; index < COEFS; index = index + 1) begin
+        if (coef_sel && coef_index == index[7:0]) begin
+          coef_reg[COEF_W*index+:COEF_W] <= (coef_reg[COEF_W*index+:COEF_W] &
+                                             ~s_wmask[COEF_W-1:0]) |
+                                            (s_wdata[COEF_W-1:0] & s_wmask[COEF_W-1:0]);
+        end
+      end
+    end
+  end
+
+  assign m_cfg_noise   = noise_reg;
+  assign m_cfg_cap     = cap_reg;
+  assign m_cfg_seed    = seed_reg;
+  assign m_cfg_sum_thr = sum_thr_reg;
+  assign m_cfg_cnt_thr = cnt_thr_reg;
+  assign m_cfg_edge    = edge_reg;
+  assign m_cfg_mask    = mask_reg;
+  assign m_cfg_coef    = coef_reg;
+
+endmodule
