@@ -1,0 +1,2 @@
++incdir+rtl
+rtl/cond/sfj_cond.v

@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/sat/sfj_sat_table.v
+rtl/sat/sfj_sat.v

@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/win/sfj_win_size.v
+rtl/win/sfj_win.v
