@@ -1,0 +1,255 @@
+// Jet calibration
+`include "sfj_defs.vh"
+
+module sfj_cal (
+    input  wire                                        clk,
+    input  wire                                        rst_n,
+    input  wire [                      `SFJ_TOK_W-1:0] s_tok,
+    input  wire [ `SFJ_SIZES*`SFJ_SLOTS*`SFJ_PS_W-1:0] s_slot,
+    input  wire [           `SFJ_EDGES*`SFJ_SUM_W-1:0] s_cfg_edge,
+    input  wire [          `SFJ_COEFS*`SFJ_COEF_W-1:0] s_cfg_coef,
+    output wire [                      `SFJ_TOK_W-1:0] m_tok,
+    output wire [`SFJ_SIZES*`SFJ_SLOTS*`SFJ_JET_W-1:0] m_jet
+);
+
+  localparam integer TW = `SFJ_TOK_W;
+  localparam integer NS = `SFJ_SIZES;
+  localparam integer NSLOT = `SFJ_SLOTS;
+  localparam integer PSW = `SFJ_PS_W;
+  localparam integer JW = `SFJ_JET_W;
+  localparam integer CW = `SFJ_COEF_W;
+  localparam integer EW = `SFJ_SUM_W;
+  localparam integer NEDGE = `SFJ_ET_EDGES;
+  localparam integer ETA_BINS = `SFJ_ETA_BINS;
+  localparam integer ET_BINS = `SFJ_ET_BINS;
+  localparam integer ROW_COEFS = ET_BINS * CW;
+  localparam integer SIZE_COEFS = ETA_BINS * ROW_COEFS;
+  localparam integer EDGE_BITS = `SFJ_EDGES * EW;
+  localparam integer COEF_BITS = `SFJ_COEFS * CW;
+  localparam [EW-1:0] EDGE_RESET = 17'h1FFFF;
+  localparam [CW-1:0] COEF_RESET = 12'h400;
+  localparam integer GROUP_W = 4;
+  localparam integer BIN_W = 3;
+
+  // Slot fields that the jet keeps: valid, flags, column and row
+  localparam integer TAG_W = `SFJ_JET_W - `SFJ_JET_ET_W;
+  localparam integer UW = `SFJ_ETSUB_W;
+  localparam integer PRODUCT_W = UW + CW;
+  localparam integer ROW_W = PRODUCT_W;
+  localparam integer POOL = 3 * CW - 4;
+  localparam integer SHIFT = `SFJ_PU_FRAC + `SFJ_COEF_FRAC - 1;
+  localparam integer ETF_W = `SFJ_JET_ET_W;
+  localparam integer HIGH_W = PRODUCT_W - SHIFT;
+  localparam integer SLOTS = NS * NSLOT;
+
+  // Active configuration
+  reg  [      EDGE_BITS-1:0] edge_reg;
+  reg  [      COEF_BITS-1:0] coef_reg;
+  wire                       cfg_load;
+
+  // Pipeline
+  reg  [             TW-1:0] select_tok_reg;
+  reg  [             TW-1:0] part_tok_reg;
+  reg  [             TW-1:0] product_tok_reg;
+  reg  [             TW-1:0] tok_reg;
+  reg  [   NS*ROW_COEFS-1:0] row_coef;
+  reg  [   NS*ROW_COEFS-1:0] row_coef_reg;
+  reg  [    SLOTS*NEDGE-1:0] above_reg;
+  reg  [       SLOTS*UW-1:0] etsub_reg;
+  reg  [    SLOTS*TAG_W-1:0] select_tag_reg;
+  reg  [    SLOTS*ROW_W-1:0] sum_row_reg;
+  reg  [    SLOTS*ROW_W-1:0] carry_row_reg;
+  reg  [    SLOTS*TAG_W-1:0] part_tag_reg;
+  reg  [SLOTS*(SHIFT+1)-1:0] fraction_reg;
+  reg  [   SLOTS*HIGH_W-1:0] sum_high_reg;
+  reg  [   SLOTS*HIGH_W-1:0] carry_high_reg;
+  reg  [    SLOTS*TAG_W-1:0] product_tag_reg;
+  wire [       SLOTS*JW-1:0] jet_next;
+  reg  [       SLOTS*JW-1:0] jet_reg;
+
+  // Load the active copy with the swapping crossing
+  // Its first slot carries no group, so the new values are in place before
+  // the first candidate needs them.
+  assign cfg_load = s_tok[`SFJ_TOK_VALID] & s_tok[`SFJ_TOK_FIRST] & s_tok[`SFJ_TOK_SWAP];
+
+  always @(posedge clk) begin : load_config
+    integer e;
+    if (!rst_n) begin
+      for (e = 0; e < `SFJ_EDGES; e = e + 1) begin
+        edge_reg[e*EW+:EW] <= EDGE_RESET;
+      end
+      for (e = 0; e < `SFJ_COEFS; e = e + 1) begin
+        coef_reg[e*CW+:CW] <= COEF_RESET;
+      end
+    end else if (cfg_load) begin
+      edge_reg <= s_cfg_edge;
+      coef_reg <= s_cfg_coef;
+    end
+  end
+
+  // Select the coefficient row of the group
+  genvar s;
+  generate
+    for (s = 0; s < NS; s = s + 1) begin : g_row
+      always @* begin : pick_row
+        integer b;
+        reg [GROUP_W-1:0] eta;
+        row_coef[s*ROW_COEFS+:ROW_COEFS] = {ROW_COEFS{1'b0}};
+        for (b = 0; b < ETA_BINS; b = b + 1) begin
+          eta = b[GROUP_W-1:0];
+          if (s_tok[`SFJ_TOK_GROUP] == eta) begin
+            row_coef[s*ROW_COEFS+:ROW_COEFS] = coef_reg[s*SIZE_COEFS+b*ROW_COEFS+:ROW_COEFS];
+          end
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    row_coef_reg <= row_coef;
+  end
+
+  // Compare the window sum with the edges of its size
+  genvar i;
+  generate
+    for (i = 0; i < SLOTS; i = i + 1) begin : g_slot
+      localparam integer SIZE = i / NSLOT;
+      wire [PSW-1:0] record;
+      wire [ EW-1:0] sum;
+      assign record = s_slot[i*PSW+:PSW];
+      assign sum = record[`SFJ_CS_SUM];
+
+      always @(posedge clk) begin : compare_edges
+        integer e;
+        reg [EW:0] diff;
+        for (e = 0; e < NEDGE; e = e + 1) begin
+          diff = {1'b0, sum} - {1'b0, edge_reg[(SIZE*NEDGE+e)*EW+:EW]};
+          above_reg[i*NEDGE+e] <= ~diff[EW];
+        end
+        etsub_reg[i*UW+:UW] <= record[`SFJ_PS_ETSUB];
+        select_tag_reg[i*TAG_W+:TAG_W] <= record[TAG_W-1:0];
+      end
+
+      // Count the edges passed and pick the coefficient
+      reg [BIN_W-1:0] et_bin;
+      reg [   CW-1:0] coef;
+      always @* begin : pick_coef
+        integer e;
+        integer b;
+        reg [BIN_W-1:0] bin;
+        et_bin = {BIN_W{1'b0}};
+        for (e = 0; e < NEDGE; e = e + 1) begin
+          et_bin = et_bin + {{(BIN_W - 1) {1'b0}}, above_reg[i*NEDGE+e]};
+        end
+        coef = {CW{1'b0}};
+        for (b = 0; b < ET_BINS; b = b + 1) begin
+          bin = b[BIN_W-1:0];
+          if (et_bin == bin) begin
+            coef = row_coef_reg[SIZE*ROW_COEFS+b*CW+:CW];
+          end
+        end
+      end
+
+      // Reduce the partial products to two rows
+      // Carry-save adders take three rows into two with no carry chain, so
+      // the coefficient pick fits in front of them and the only full
+      // addition waits for the next clock.
+      wire [UW-1:0] etsub;
+      reg [ROW_W-1:0] sum_row;
+      reg [ROW_W-1:0] carry_row;
+      assign etsub = etsub_reg[i*UW+:UW];
+
+      always @* begin : reduce
+        integer k;
+        reg [POOL*ROW_W-1:0] pool;
+        reg [ROW_W-1:0] first;
+        reg [ROW_W-1:0] second;
+        reg [ROW_W-1:0] third;
+        pool = {(POOL * ROW_W) {1'b0}};
+        for (k = 0; k < CW; k = k + 1) begin
+          pool[k*ROW_W+:ROW_W] = coef[k] ? ({{CW{1'b0}}, etsub} << k) : {ROW_W{1'b0}};
+        end
+        for (k = 0; k < CW - 2; k = k + 1) begin
+          first = pool[(3*k)*ROW_W+:ROW_W];
+          second = pool[(3*k+1)*ROW_W+:ROW_W];
+          third = pool[(3*k+2)*ROW_W+:ROW_W];
+          pool[(CW+2*k)*ROW_W+:ROW_W] = first ^ second ^ third;
+          pool[(CW+2*k+1)*ROW_W+:ROW_W] = {
+            (first[ROW_W-2:0] & second[ROW_W-2:0]) | (first[ROW_W-2:0] & third[ROW_W-2:0]) |
+                (second[ROW_W-2:0] & third[ROW_W-2:0]),
+            1'b0
+          };
+        end
+        sum_row   = pool[(POOL-2)*ROW_W+:ROW_W];
+        carry_row = pool[(POOL-1)*ROW_W+:ROW_W];
+      end
+
+      always @(posedge clk) begin
+        sum_row_reg[i*ROW_W+:ROW_W]   <= sum_row;
+        carry_row_reg[i*ROW_W+:ROW_W] <= carry_row;
+      end
+
+      // Add the fraction bits of the two rows
+      always @(posedge clk) begin
+        fraction_reg[i*(SHIFT+1)+:SHIFT+1] <= {1'b0, sum_row_reg[i*ROW_W+:SHIFT]} +
+            {1'b0, carry_row_reg[i*ROW_W+:SHIFT]};
+        sum_high_reg[i*HIGH_W+:HIGH_W] <= sum_row_reg[i*ROW_W+SHIFT+:HIGH_W];
+        carry_high_reg[i*HIGH_W+:HIGH_W] <= carry_row_reg[i*ROW_W+SHIFT+:HIGH_W];
+      end
+
+      // Round to nearest even and saturate
+      // The rounding increment joins the addition of the integer bits. Its
+      // tie case needs the parity of the integer part, which is the XOR of
+      // the lowest bits and the carry from the fraction.
+      wire [   SHIFT:0] fraction;
+      wire [HIGH_W-1:0] sum_high;
+      wire [HIGH_W-1:0] carry_high;
+      wire              carry_in;
+      wire              odd;
+      wire              round_up;
+      wire [  HIGH_W:0] rounded;
+      wire              overflow;
+      wire [ ETF_W-1:0] etf;
+      wire [ TAG_W-1:0] tag;
+      assign fraction = fraction_reg[i*(SHIFT+1)+:SHIFT+1];
+      assign sum_high = sum_high_reg[i*HIGH_W+:HIGH_W];
+      assign carry_high = carry_high_reg[i*HIGH_W+:HIGH_W];
+      assign carry_in = fraction[SHIFT];
+      assign odd = sum_high[0] ^ carry_high[0] ^ carry_in;
+      assign round_up = fraction[SHIFT-1] & (odd | (|fraction[SHIFT-2:0]));
+      assign rounded = {1'b0, sum_high} + {1'b0, carry_high} + {{HIGH_W{1'b0}}, carry_in} +
+          {{HIGH_W{1'b0}}, round_up};
+      assign overflow = |rounded[HIGH_W:ETF_W];
+      assign etf = overflow ? `SFJ_JET_ET_MAX : rounded[ETF_W-1:0];
+      assign tag = product_tag_reg[i*TAG_W+:TAG_W];
+      assign jet_next[i*JW+:JW] = tag[`SFJ_JET_VALID] ?
+          {etf, tag[TAG_W-1:`SFJ_JET_BAD], tag[`SFJ_JET_SAT] | overflow, 1'b1} : {JW{1'b0}};
+    end
+  endgenerate
+
+  // Register the datapath
+  always @(posedge clk) begin
+    part_tag_reg <= select_tag_reg;
+    product_tag_reg <= part_tag_reg;
+    jet_reg <= jet_next;
+  end
+
+  // Register tokens
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      select_tok_reg <= {TW{1'b0}};
+      part_tok_reg <= {TW{1'b0}};
+      product_tok_reg <= {TW{1'b0}};
+      tok_reg <= {TW{1'b0}};
+    end else begin
+      select_tok_reg <= s_tok;
+      part_tok_reg <= select_tok_reg;
+      product_tok_reg <= part_tok_reg;
+      tok_reg <= product_tok_reg;
+    end
+  end
+
+  assign m_tok = tok_reg;
+  assign m_jet = jet_reg;
+
+endmodule

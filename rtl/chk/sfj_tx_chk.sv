@@ -1,0 +1,109 @@
+// Output frame unit checker
+`include "sfj_defs.vh"
+
+module sfj_tx_chk (
+    input wire                                clk,
+    input wire                                rst_n,
+    input wire [              `SFJ_TOK_W-1:0] s_cal_tok,
+    input wire [              `SFJ_TOK_W-1:0] s_tok,
+    input wire                                s_flags_valid,
+    input wire                                start,
+    input wire                                more,
+    input wire [                         3:0] beat_next,
+    input wire [`SFJ_XNUM_W+3*`SFJ_LANES-1:0] entry,
+    input wire [              `SFJ_TOK_W-1:0] frame_tok_reg,
+    input wire [              `SFJ_OUT_W-1:0] m_out_data,
+    input wire                                m_out_valid,
+    input wire                                m_out_first,
+    input wire [                         3:0] m_out_beat
+);
+
+  localparam integer XW = `SFJ_XNUM_W;
+  localparam [2:0] RING = 3'd4;
+  localparam integer LEVEL_W = 3;
+  localparam [3:0] LAST_SLOT = 4'd11;
+  localparam [3:0] LAST_BEAT = 4'd11;
+  localparam [3:0] BEAT_SUMS = 4'd1;
+  localparam [3:0] BEAT_LIST0 = 4'd2;
+
+  wire [XW-1:0] frame_xnum = frame_tok_reg[`SFJ_TOK_XNUM];
+  wire [XW-1:0] entry_xnum = entry[3*`SFJ_LANES+:XW];
+
+  // Track the ring level
+  reg [LEVEL_W-1:0] level_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      level_reg <= {LEVEL_W{1'b0}};
+    end else begin
+      level_reg <= level_reg + {{(LEVEL_W - 1) {1'b0}}, s_flags_valid} -
+          {{(LEVEL_W - 1) {1'b0}}, start};
+    end
+  end
+
+  // Track the crossing of the last complete cal slot
+  reg [XW-1:0] cal_xnum_reg;
+  always @(posedge clk) begin
+    if (s_cal_tok[`SFJ_TOK_VALID] && s_cal_tok[`SFJ_TOK_SLOT] == LAST_SLOT) begin
+      cal_xnum_reg <= s_cal_tok[`SFJ_TOK_XNUM];
+    end
+  end
+
+  // Check the ring bounds and order
+  a_ring_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) s_flags_valid |-> level_reg < RING || start);
+  a_ring_not_empty_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> level_reg != 0);
+  a_ring_crossing_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start |-> entry_xnum == s_tok[`SFJ_TOK_XNUM]);
+
+  // Check that frames never overlap
+  a_no_overlap :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !more);
+
+  // Check that the sums and the list belong to the frame
+  a_sums_crossing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    more && beat_next == BEAT_SUMS |-> cal_xnum_reg == frame_xnum);
+  a_list_final :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    more && beat_next == BEAT_LIST0 |->
+      s_tok[`SFJ_TOK_VALID] && s_tok[`SFJ_TOK_SLOT] == LAST_SLOT &&
+      s_tok[`SFJ_TOK_XNUM] == frame_xnum);
+
+  // Check the output beats
+  a_idle_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !m_out_valid |-> m_out_data == {`SFJ_OUT_W{1'b0}} && !m_out_first);
+  a_first_on_beat_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_out_first == (m_out_valid && m_out_beat == 4'd0));
+  a_beat_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_out_valid && m_out_beat != LAST_BEAT |=>
+      m_out_valid && m_out_beat == $past(
+      m_out_beat
+  ) + 1'b1);
+  a_frame_unused_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_out_valid && m_out_beat > 4'd7 && m_out_beat < LAST_BEAT |->
+      m_out_data == {`SFJ_OUT_W{1'b0}});
+
+endmodule
+
+bind sfj_tx sfj_tx_chk u_sfj_tx_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_cal_tok    (s_cal_tok),
+    .s_tok        (s_tok),
+    .s_flags_valid(s_flags_valid),
+    .start        (start),
+    .more         (more),
+    .beat_next    (beat_next),
+    .entry        (entry),
+    .frame_tok_reg(frame_tok_reg),
+    .m_out_data   (m_out_data),
+    .m_out_valid  (m_out_valid),
+    .m_out_first  (m_out_first),
+    .m_out_beat   (m_out_beat)
+);

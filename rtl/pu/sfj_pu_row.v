@@ -1,0 +1,124 @@
+// Pileup row density
+`include "sfj_defs.vh"
+
+module sfj_pu_row (
+    input  wire                           clk,
+    input  wire [`SFJ_COLS*`SFJ_ET_W-1:0] s_et,
+    input  wire [          `SFJ_ET_W-1:0] s_cap,
+    output wire [         `SFJ_RHO_W-1:0] m_rho
+);
+
+  localparam integer ETW = `SFJ_ET_W;
+  localparam integer PAIRS = `SFJ_COLS / 2;
+  localparam integer QUADS = (PAIRS + 3) / 4;
+  localparam integer COUNT_W = 5;
+  localparam integer PAIR_W = ETW + 1;
+  localparam integer QUAD_W = ETW + 3;
+  localparam integer SUM_W = ETW + 5;
+  localparam integer RECIP_W = `SFJ_RECIP_W;
+  localparam integer RHO_W = `SFJ_RHO_W;
+  localparam integer LOW_W = 8;
+  localparam integer HIGH_W = SUM_W - LOW_W;
+  localparam integer DROP = `SFJ_RECIP_FRAC - `SFJ_PU_FRAC;
+  localparam integer PRODUCT_W = RHO_W + DROP;
+  localparam integer LOW_PRODUCT_W = LOW_W + RECIP_W;
+  localparam integer HIGH_PRODUCT_W = PRODUCT_W - LOW_W;
+
+  reg  [  PAIRS*PAIR_W-1:0] pair_sum_reg;
+  reg  [  PAIRS*PAIR_W-1:0] pair_sum_next;
+  reg  [       PAIRS*2-1:0] pair_count_reg;
+  reg  [       PAIRS*2-1:0] pair_count_next;
+  reg  [  QUADS*QUAD_W-1:0] quad_sum_reg;
+  reg  [  QUADS*QUAD_W-1:0] quad_sum_next;
+  reg  [       QUADS*4-1:0] quad_count_reg;
+  reg  [       QUADS*4-1:0] quad_count_next;
+  reg  [         SUM_W-1:0] sum_reg;
+  wire [         SUM_W-1:0] sum_next;
+  wire [       COUNT_W-1:0] count_next;
+  reg  [       RECIP_W-1:0] recip_reg;
+  wire [       RECIP_W-1:0] recip;
+  reg  [ LOW_PRODUCT_W-1:0] low_product_reg;
+  wire [ LOW_PRODUCT_W-1:0] low_product_next;
+  reg  [HIGH_PRODUCT_W-1:0] high_product_reg;
+  wire [HIGH_PRODUCT_W-1:0] high_product_next;
+  wire [     PRODUCT_W-1:0] product;
+  reg  [         RHO_W-1:0] rho_reg;
+
+  // Keep towers below the cap and add pairs
+  always @* begin : pair_step
+    integer i;
+    reg [ETW:0] diff_even;
+    reg [ETW:0] diff_odd;
+    reg [ETW-1:0] et_even;
+    reg [ETW-1:0] et_odd;
+    for (i = 0; i < PAIRS; i = i + 1) begin
+      diff_even = {1'b0, s_et[(2*i)*ETW+:ETW]} - {1'b0, s_cap};
+      diff_odd = {1'b0, s_et[(2*i+1)*ETW+:ETW]} - {1'b0, s_cap};
+      et_even = diff_even[ETW] ? s_et[(2*i)*ETW+:ETW] : {ETW{1'b0}};
+      et_odd = diff_odd[ETW] ? s_et[(2*i+1)*ETW+:ETW] : {ETW{1'b0}};
+      pair_sum_next[i*PAIR_W+:PAIR_W] = {1'b0, et_even} + {1'b0, et_odd};
+      pair_count_next[i*2+:2] = {1'b0, diff_even[ETW]} + {1'b0, diff_odd[ETW]};
+    end
+  end
+
+  // Add pairs into quads
+  always @* begin : quad_step
+    integer i;
+    for (i = 0; i < QUADS; i = i + 1) begin
+      if (4 * i + 3 < PAIRS) begin
+        quad_sum_next[i*QUAD_W+:QUAD_W] =
+            ({2'b0, pair_sum_reg[(4*i)*PAIR_W+:PAIR_W]} +
+             {2'b0, pair_sum_reg[(4*i+1)*PAIR_W+:PAIR_W]}) +
+            ({2'b0, pair_sum_reg[(4*i+2)*PAIR_W+:PAIR_W]} +
+             {2'b0, pair_sum_reg[(4*i+3)*PAIR_W+:PAIR_W]});
+        quad_count_next[i*4+:4] =
+            ({2'b0, pair_count_reg[(4*i)*2+:2]} + {2'b0, pair_count_reg[(4*i+1)*2+:2]}) +
+            ({2'b0, pair_count_reg[(4*i+2)*2+:2]} + {2'b0, pair_count_reg[(4*i+3)*2+:2]});
+      end else begin
+        quad_sum_next[i*QUAD_W+:QUAD_W] =
+            {2'b0, pair_sum_reg[(4*i)*PAIR_W+:PAIR_W]} +
+            {2'b0, pair_sum_reg[(4*i+1)*PAIR_W+:PAIR_W]};
+        quad_count_next[i*4+:4] =
+            {2'b0, pair_count_reg[(4*i)*2+:2]} + {2'b0, pair_count_reg[(4*i+1)*2+:2]};
+      end
+    end
+  end
+
+  // Add quads into the row sum and count
+  assign sum_next = ({2'b0, quad_sum_reg[0+:QUAD_W]} + {2'b0, quad_sum_reg[QUAD_W+:QUAD_W]}) +
+      ({2'b0, quad_sum_reg[2*QUAD_W+:QUAD_W]} + {2'b0, quad_sum_reg[3*QUAD_W+:QUAD_W]});
+  assign count_next = ({1'b0, quad_count_reg[0+:4]} + {1'b0, quad_count_reg[4+:4]}) +
+      ({1'b0, quad_count_reg[8+:4]} + {1'b0, quad_count_reg[12+:4]});
+
+  // Look up the reciprocal
+  sfj_pu_recip u_recip (
+      .s_count(count_next),
+      .m_recip(recip)
+  );
+
+  // Multiply by the two halves of the sum
+  // The high product is cut to the product width, which holds every density
+  // because a tower below the cap is at most 1022.
+  assign low_product_next = {{LOW_W{1'b0}}, recip_reg} * {{RECIP_W{1'b0}}, sum_reg[LOW_W-1:0]};
+  assign high_product_next = {{(HIGH_PRODUCT_W - RECIP_W) {1'b0}}, recip_reg} *
+      {{(HIGH_PRODUCT_W - HIGH_W) {1'b0}}, sum_reg[SUM_W-1:LOW_W]};
+
+  // Add the halves and drop the extra fraction bits
+  assign product = {high_product_reg, {LOW_W{1'b0}}} +
+      {{(PRODUCT_W - LOW_PRODUCT_W) {1'b0}}, low_product_reg};
+
+  always @(posedge clk) begin
+    pair_sum_reg <= pair_sum_next;
+    pair_count_reg <= pair_count_next;
+    quad_sum_reg <= quad_sum_next;
+    quad_count_reg <= quad_count_next;
+    sum_reg <= sum_next;
+    recip_reg <= recip;
+    low_product_reg <= low_product_next;
+    high_product_reg <= high_product_next;
+    rho_reg <= product[PRODUCT_W-1:DROP];
+  end
+
+  assign m_rho = rho_reg;
+
+endmodule

@@ -1,0 +1,2 @@
++incdir+rtl
+rtl/cal/sfj_cal.v

@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/tx/sfj_tx_sums.v
+rtl/tx/sfj_tx.v
