@@ -10,7 +10,11 @@ module sfj_csr (
     input  wire [            `SFJ_APB_ADDR_W-1:0] s_apb_paddr,
     input  wire [                           31:0] s_apb_pwdata,
     input  wire [                            3:0] s_apb_pstrb,
+    // PPROT is part of the APB4 port but carries no meaning for this block
+    `pragma diagnostic push
+    `pragma diagnostic ignore="-Wunused-port"
     input  wire [                            2:0] s_apb_pprot,
+    `pragma diagnostic pop
     output wire                                   s_apb_pready,
     output wire [                           31:0] s_apb_prdata,
     output wire                                   s_apb_pslverr,

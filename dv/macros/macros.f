@@ -1,0 +1,1 @@
+dv/macros/fakeram7_128x64.v
