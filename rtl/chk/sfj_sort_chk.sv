@@ -1,0 +1,195 @@
+// Compactor and merge checkers
+`include "sfj_defs.vh"
+
+module sfj_sort_compact_chk (
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic [                     `SFJ_TOK_W-1:0] s_tok,
+    input logic [     `SFJ_SIZES*`SFJ_GROUP_CORE-1:0] s_cand,
+    input logic [                     `SFJ_TOK_W-1:0] m_tok,
+    input logic [`SFJ_SIZES*`SFJ_SLOTS*`SFJ_CS_W-1:0] m_slot
+);
+
+  localparam int SIZES = `SFJ_SIZES;
+  localparam int CORE = `SFJ_GROUP_CORE;
+  localparam int SLOTS = `SFJ_SLOTS;
+  localparam int CS_W = `SFJ_CS_W;
+  localparam int MAX_CAND = `SFJ_LIST;
+  localparam int LAG = `SFJ_LAT_COMPACT;
+
+  logic [1:0] warm_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) warm_reg <= 2'd0;
+    else if (warm_reg != 2'd3) warm_reg <= warm_reg + 2'd1;
+  end
+
+  // Valid slots first, in raster order, empty slots zero
+  function automatic logic slots_ordered(input logic [SLOTS*CS_W-1:0] slot);
+    logic [CS_W-1:0] this_slot;
+    logic [CS_W-1:0] last_slot;
+    slots_ordered = 1'b1;
+    for (int i = 0; i < SLOTS; i++) begin
+      this_slot = slot[i*CS_W+:CS_W];
+      if (!this_slot[`SFJ_CS_VALID] && (this_slot != '0)) slots_ordered = 1'b0;
+      if (i > 0) begin
+        last_slot = slot[(i-1)*CS_W+:CS_W];
+        if (this_slot[`SFJ_CS_VALID] && !last_slot[`SFJ_CS_VALID]) slots_ordered = 1'b0;
+        if (this_slot[`SFJ_CS_VALID] &&
+            ({this_slot[`SFJ_CS_ROW], this_slot[`SFJ_CS_COL]} <=
+             {last_slot[`SFJ_CS_ROW], last_slot[`SFJ_CS_COL]})) begin
+          slots_ordered = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  function automatic int valid_slots(input logic [SLOTS*CS_W-1:0] slot);
+    valid_slots = 0;
+    for (int i = 0; i < SLOTS; i++) valid_slots += int'(slot[i*CS_W+`SFJ_CS_VALID]);
+  endfunction
+
+  function automatic logic rows_in_group(input logic [SLOTS*CS_W-1:0] slot,
+                                         input logic [3:0] group);
+    logic [CS_W-1:0] this_slot;
+    logic [`SFJ_ROW_W-1:0] row;
+    rows_in_group = 1'b1;
+    for (int i = 0; i < SLOTS; i++) begin
+      this_slot = slot[i*CS_W+:CS_W];
+      row = this_slot[`SFJ_CS_ROW];
+      if (this_slot[`SFJ_CS_VALID] && (row[`SFJ_ROW_W-1:2] != group)) rows_in_group = 1'b0;
+    end
+  endfunction
+
+  a_token_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) (warm_reg >= LAG) |-> (m_tok == $past(
+      s_tok, LAG
+  )));
+
+  a_no_group_no_cand :
+  assert property (@(posedge clk) disable iff (!rst_n) !s_tok[`SFJ_TOK_GVALID] |-> (s_cand == '0));
+
+  generate
+    for (genvar s = 0; s < SIZES; s++) begin : g_size
+      a_at_most_12 :
+      assert property (@(posedge clk) disable iff (!rst_n) $countones(
+          s_cand[s*CORE+:CORE]
+      ) <= MAX_CAND);
+
+      a_slots_ordered :
+      assert property (@(posedge clk) disable iff (!rst_n) (warm_reg >= LAG) |-> slots_ordered(
+          m_slot[s*SLOTS*CS_W+:SLOTS*CS_W]
+      ));
+
+      a_slot_count :
+      assert property (@(posedge clk) disable iff (!rst_n) (warm_reg >= LAG) |-> (valid_slots(
+          m_slot[s*SLOTS*CS_W+:SLOTS*CS_W]
+      ) == $countones(
+          $past(s_cand[s*CORE+:CORE], LAG)
+      )));
+
+      a_slot_rows :
+      assert property (@(posedge clk) disable iff (!rst_n) m_tok[`SFJ_TOK_GVALID] |-> rows_in_group(
+          m_slot[s*SLOTS*CS_W+:SLOTS*CS_W], m_tok[`SFJ_TOK_GROUP]
+      ));
+    end
+  endgenerate
+
+endmodule
+
+module sfj_sort_merge_chk (
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic [                      `SFJ_TOK_W-1:0] s_tok,
+    input logic [                      `SFJ_TOK_W-1:0] m_tok,
+    input logic [ `SFJ_SIZES*`SFJ_LIST*`SFJ_JET_W-1:0] m_list,
+    input logic [                      `SFJ_TOK_W-1:0] merge_tok,
+    input logic [ `SFJ_SIZES*`SFJ_LIST*`SFJ_JET_W-1:0] sorted_jet,
+    input logic [`SFJ_SIZES*`SFJ_LIST*2*`SFJ_LIST-1:0] select
+);
+
+  localparam int SIZES = `SFJ_SIZES;
+  localparam int LIST = `SFJ_LIST;
+  localparam int JET_W = `SFJ_JET_W;
+  localparam int CHOICES = 2 * LIST;
+  localparam int LAG = `SFJ_LAT_BITONIC + `SFJ_LAT_MERGE;
+
+  logic [3:0] warm_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) warm_reg <= 4'd0;
+    else if (warm_reg != 4'd15) warm_reg <= warm_reg + 4'd1;
+  end
+
+  // Best first on valid and ET, then lower row and column; empty entries zero
+  function automatic logic jets_sorted(input logic [LIST*JET_W-1:0] jets);
+    logic [JET_W-1:0] this_jet;
+    logic [JET_W-1:0] last_jet;
+    logic [`SFJ_JET_ET_W:0] this_key;
+    logic [`SFJ_JET_ET_W:0] last_key;
+    jets_sorted = 1'b1;
+    for (int i = 0; i < LIST; i++) begin
+      this_jet = jets[i*JET_W+:JET_W];
+      if (!this_jet[`SFJ_JET_VALID] && (this_jet != '0)) jets_sorted = 1'b0;
+      if (i > 0) begin
+        last_jet = jets[(i-1)*JET_W+:JET_W];
+        this_key = {this_jet[`SFJ_JET_VALID], this_jet[`SFJ_JET_ETF]};
+        last_key = {last_jet[`SFJ_JET_VALID], last_jet[`SFJ_JET_ETF]};
+        if (this_key > last_key) jets_sorted = 1'b0;
+        if (this_jet[`SFJ_JET_VALID] && (this_key == last_key) &&
+            ({this_jet[`SFJ_JET_ROW], this_jet[`SFJ_JET_COL]} <=
+             {last_jet[`SFJ_JET_ROW], last_jet[`SFJ_JET_COL]})) begin
+          jets_sorted = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  a_token_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) (warm_reg >= LAG) |-> (m_tok == $past(
+      s_tok, LAG
+  )));
+
+  generate
+    for (genvar s = 0; s < SIZES; s++) begin : g_size
+      a_bitonic_sorted :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          merge_tok[`SFJ_TOK_GVALID] |-> jets_sorted(
+          sorted_jet[s*LIST*JET_W+:LIST*JET_W]
+      ));
+
+      a_list_sorted :
+      assert property (@(posedge clk) disable iff (!rst_n) m_tok[`SFJ_TOK_GVALID] |-> jets_sorted(
+          m_list[s*LIST*JET_W+:LIST*JET_W]
+      ));
+
+      for (genvar p = 0; p < LIST; p++) begin : g_place
+        a_select_onehot :
+        assert property (@(posedge clk) disable iff (!rst_n) merge_tok[`SFJ_TOK_GVALID] |-> $onehot(
+            select[(s*LIST+p)*CHOICES+:CHOICES]
+        ));
+      end
+    end
+  endgenerate
+
+endmodule
+
+bind sfj_sort_compact sfj_sort_compact_chk u_sfj_sort_compact_chk (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .s_tok (s_tok),
+    .s_cand(s_cand),
+    .m_tok (m_tok),
+    .m_slot(m_slot)
+);
+
+bind sfj_sort_merge sfj_sort_merge_chk u_sfj_sort_merge_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .s_tok     (s_tok),
+    .m_tok     (m_tok),
+    .m_list    (m_list),
+    .merge_tok (merge_tok_reg),
+    .sorted_jet(sorted_jet),
+    .select    (select)
+);

@@ -1,0 +1,21 @@
+`verilator_config
+// Lint waivers for Verilator -Wall. Each waiver has a reason on the line above it.
+
+// The sort unit is two top-level modules, compactor and merge, that only sfj_top joins
+lint_off -rule MULTITOP -file "rtl/sort/*"
+
+// Token buses carry every field along the pipeline, and a unit reads only the fields it needs
+lint_off -rule UNUSEDSIGNAL -file "rtl/*" -match "*_tok*'*"
+
+// The windows of the smaller sizes never reach the outer columns of their selected rows
+lint_off -rule UNUSEDSIGNAL -file "*rtl/win/sfj_win.v" -match "Bits of signal are not used: 's_*_*'*"
+
+// Address bits 1:0 select a byte within the word and are ignored, and PPROT is ignored
+lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/sfj_csr.v" -match "*s_apb_paddr*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/sfj_csr.v" -match "*s_apb_pprot*"
+
+// The density is the floor of the product, so its twelve lowest bits are dropped
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pu/sfj_pu_row.v" -match "*'product'*"
+
+// The sums read only the valid bit and the calibrated ET of each jet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/sfj_tx_sums.v" -match "*'jet'*"

@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/lmax/sfj_lmax_size.v
+rtl/lmax/sfj_lmax.v

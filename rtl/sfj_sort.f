@@ -1,0 +1,5 @@
++incdir+rtl
+rtl/sort/sfj_sort_compact.v
+rtl/sort/sfj_sort_bitonic_level.v
+rtl/sort/sfj_sort_bitonic.v
+rtl/sort/sfj_sort_merge.v
