@@ -352,7 +352,9 @@ Registers
 
 Every register is 32 bits wide. Reads of unused bits return zero. A write
 updates only the bytes whose strobe is set. Registers answer with no wait
-state. The spy memories insert wait states (at most 4).
+state. A spy memory access completes with exactly two wait states, reads
+and writes alike, because a write reads the 64-bit memory row, merges the
+strobed bytes and writes it back.
 
 An access ends with PSLVERR and has no effect, and a read returns zero, in
 these cases:
@@ -468,7 +470,8 @@ The spy ring has 8 slots. Input row 12i+k of slot i holds aligned beat k of
 the recorded crossing (header in row 0, trailer in row 11), and word w of a
 row holds bits ``32w+31 : 32w`` of the 1,344-bit aligned beat. Output row
 12i+k holds beat k of that crossing's output frame, word w bits
-``32w+31 : 32w`` of ``m_out_data``.
+``32w+31 : 32w`` of ``m_out_data``. The input rows of a lane that entered
+no frame for the crossing hold zero.
 
 ``ARM`` and ``PLAY`` are accepted in idle or frozen, and ``STOP`` while
 armed, triggered or playing. ``STOP`` during playback cancels a run that
