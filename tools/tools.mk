@@ -1,0 +1,109 @@
+# Commands of the team's tools, included by the top-level Makefile
+#
+# gatesyn: elaboration check and synthesis
+# laypnr: place and route under the stock OpenROAD-flow-scripts
+# poppy: the four-state simulator
+# eqcheck: equivalence of netlists against the RTL
+
+GATESYN ?= gatesyn
+LAYPNR ?= $(shell command -v laypnr)
+POPPY ?= poppy
+EQCHECK ?= eqcheck
+FLOW_HOME ?= /opt/orfs/flow
+
+.PHONY: check-tools elab
+
+check-tools:
+	@for tool in $(GATESYN) $(POPPY) $(EQCHECK) laypnr; do \
+		command -v $$tool > /dev/null || { echo "check-tools: $$tool is not on PATH"; exit 1; }; \
+		echo "check-tools: $$($$tool --version 2>&1 | grep -v '^generated-by' | head -1)"; \
+	done
+
+# Four-state simulator, as templates for scripts/run_tests.py
+export SIM4_CMD := $(POPPY) sim -f {filelist} --top {top} --seed {seed} {random_start}
+export SIM4_RANDOM_START := --two-state=random:{seed} --two-state-module {module}
+export SIM4_ELAB_CMD := $(POPPY) elab -f {filelist} --top {top}
+
+# Elaboration check
+# The chip rules refuse combinational loops and undriven or multiply driven
+# nets, and --no-latches refuses latches. The run record must say pass and
+# the log must hold no warning. The macro models are trusted and not judged.
+ELAB_DIR := $(BUILD)/elab
+
+elab: $(TOP_FILELIST)
+	@rm -rf $(ELAB_DIR) && mkdir -p $(ELAB_DIR)
+	@echo "elab: $(TOP) from $(TOP_FILELIST)"
+	@$(GATESYN) --run-record $(ELAB_DIR)/run.json lint --top $(TOP) --rules chip --no-latches \
+		$(addprefix --ours ,$(MACRO_MODELS)) \
+		--lists $(ELAB_DIR)/$(TOP). -f $(TOP_FILELIST) > $(ELAB_DIR)/elab.log 2>&1 \
+		|| { cat $(ELAB_DIR)/elab.log; echo "elab: refused, see $(ELAB_DIR)/elab.log"; exit 1; }
+	@$(PYTHON) tools/elab_check.py $(ELAB_DIR)/run.json $(ELAB_DIR)/elab.log $(ELAB_DIR)/$(TOP).latch.txt
+
+# Libraries
+# Slow corner (SS, 0.63 V, 100 C) for synthesis, and the fast one (FF) for
+# hold in layout. Macros that the RTL instantiates add their own Liberty
+# files last, because the first file sets the time unit.
+ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_SS_LIBS := $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+
+# Files of a list, and the macros that they instantiate
+filelist_files = $(shell sed -e 's://.*$$::' -e 's:\#.*$$::' $(1) | tr -s ' \t' '\n\n' | grep -v '^[-+]' | grep .)
+macro_libs = $(foreach macro,$(sort $(shell grep -ohE '\bfake(ram7|regfile)_[0-9]+x[0-9]+\b' $(call filelist_files,$(1)) /dev/null)),$(ASAP7_LIB_DIR)/$(macro).lib)
+
+# Whole-instance synthesis
+SYNTH_DIR := $(BUILD)/synth
+
+synth: $(TOP_FILELIST)
+	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
+	@echo "synth: $(TOP) at the slow corner, log $(SYNTH_DIR)/synth.log"
+	$(GATESYN) tools/synth.tcl $(TOP) $(TOP_FILELIST) syn/constraints.sdc $(SYNTH_DIR) $(JOBS) \
+		$(ASAP7_SS_LIBS) $(call macro_libs,$(TOP_FILELIST)) \
+		> $(SYNTH_DIR)/$(TOP).timing.rpt 2> $(SYNTH_DIR)/synth.log \
+		|| { tail -20 $(SYNTH_DIR)/synth.log; exit 1; }
+	@grep -E '^Note: \[FLOW-04[02]\]|^Warning' $(SYNTH_DIR)/synth.log || true
+	@awk -f tools/timing_tsv.awk $(SYNTH_DIR)/$(TOP).timing.rpt > $(SYNTH_DIR)/timing.tsv
+	@$(PYTHON) scripts/timing_summary.py --top $(TOP) $(SYNTH_DIR)/timing.tsv
+
+# Unit-by-unit layout
+# Each unit is synthesized on its own, laid out by the stock flow with
+# laypnr in place of openroad, and its routed netlist is proved equal to
+# its RTL.
+# Units without a module of their own name (sfj_sort) have no single top
+# and are left out unless named.
+unit_has_top = $(shell grep -lsE '^\s*module\s+$(1)\b' $(call filelist_files,rtl/$(1).f))
+PNR_UNITS ?= $(foreach unit,$(patsubst rtl/%.f,%,$(UNIT_FILELISTS)),$(if $(call unit_has_top,$(unit)),$(unit)))
+PNR_DIR := $(BUILD)/pnr
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	@echo "pnr: done for $(PNR_UNITS)"
+
+pnr-%: rtl/%.f
+	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/syn $(PNR_DIR)/$*/eq/in
+	@echo "pnr: $* synthesis"
+	$(GATESYN) tools/synth.tcl $* $< syn/constraints.sdc $(PNR_DIR)/$*/syn $(JOBS) \
+		$(ASAP7_SS_LIBS) $(call macro_libs,$<) \
+		> $(PNR_DIR)/$*/syn/$*.timing.rpt 2> $(PNR_DIR)/$*/syn/synth.log \
+		|| { tail -20 $(PNR_DIR)/$*/syn/synth.log; exit 1; }
+	@awk -f tools/timing_tsv.awk $(PNR_DIR)/$*/syn/$*.timing.rpt > $(PNR_DIR)/$*/syn/timing.tsv
+	@$(PYTHON) scripts/timing_summary.py --top $* $(PNR_DIR)/$*/syn/timing.tsv || true
+	@echo "pnr: $* layout, logs in $(PNR_DIR)/$*/flow/logs"
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+		UNIT=$* UNIT_FILELIST=$(CURDIR)/$< REPO_ROOT=$(CURDIR) \
+		WORK_HOME=$(CURDIR)/$(PNR_DIR)/$*/flow \
+		SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/$*/syn/$*.v \
+		OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(JOBS) \
+		> $(PNR_DIR)/$*/flow.log 2>&1 || { tail -30 $(PNR_DIR)/$*/flow.log; exit 1; }
+	@$(PYTHON) scripts/layout_summary.py $(PNR_DIR)/$*/flow/reports/asap7/$*/base
+	@echo "pnr: $* equivalence of the routed netlist"
+	@$(GATESYN) ref --top $* $(addprefix --lib ,$(call macro_libs,$<)) -o $(PNR_DIR)/$*/eq/in/ref.v --findings $(PNR_DIR)/$*/eq/in/ref.found -f $< \
+		> $(PNR_DIR)/$*/eq/ref.log 2>&1 || { cat $(PNR_DIR)/$*/eq/ref.log; exit 1; }
+	@cp $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v $(PNR_DIR)/$*/eq/in/net.v
+	@cp -r $(PNR_DIR)/$*/syn/stages $(PNR_DIR)/$*/eq/in/stages
+	@tools/eqcheck_job.sh $* $(ASAP7_SS_LIBS) $(call macro_libs,$<) > $(PNR_DIR)/$*/eq/job.yaml
+	@cd $(PNR_DIR)/$*/eq && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 \
+		|| { tail -5 eqcheck.log; echo "pnr: $* routed netlist not proved equal"; exit 1; }
+	@grep -h 'Verdict' $(PNR_DIR)/$*/eq/eqcheck.log | sed 's/^.*Verdict/Verdict/'
