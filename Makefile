@@ -1,0 +1,90 @@
+# sandflat-jf build and checks
+#
+# make lint test elab mutants   the checks that CI runs
+# make synth                    whole-instance synthesis and timing
+# make pnr [PNR_UNITS=...]      unit-by-unit layout and equivalence
+# The tool commands behind elab, synth, pnr and the four-state simulator are
+# in tools/tools.mk, and tools/README.rst says which tool runs each step.
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+.DELETE_ON_ERROR:
+
+BUILD := build
+TOP := sfj_top
+TOP_FILELIST := rtl/$(TOP).f
+UNITS := sfj_rx sfj_ttc sfj_cond sfj_sat sfj_lbuf sfj_win sfj_pu sfj_lmax sfj_cal sfj_sort sfj_tx sfj_csr
+UNIT_FILELISTS := $(wildcard $(addprefix rtl/,$(addsuffix .f,$(UNITS))))
+LINT_BUILDS := $(patsubst rtl/%.f,%,$(wildcard $(TOP_FILELIST)) $(UNIT_FILELISTS))
+VERILATOR_WAIVERS := rtl/lint/verilator.vlt
+SLANG_WAIVERS := rtl/lint/slang.f
+# Simulation models of the RAM macros, read as libraries by lint and elab
+MACRO_MODELS := $(wildcard dv/macros/*.v)
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+
+include tools/tools.mk
+
+.PHONY: help ci lint test accuracy mutants mutants-draw synth pnr clean
+
+help:
+	@echo "targets: lint test elab mutants synth pnr accuracy mutants-draw clean"
+	@echo "CI runs: make lint test elab mutants"
+
+ci: lint test elab mutants
+
+# Lint
+# Each shipped build is read by Verilator and by slang. A unit's top is the
+# module named like its file list, where there is one.
+lint: $(addprefix lint-,$(LINT_BUILDS))
+	@test -n "$(LINT_BUILDS)" || { echo "lint: no file list in rtl/"; exit 1; }
+	@echo "lint: $(words $(LINT_BUILDS)) builds clean: $(LINT_BUILDS)"
+
+lint-%: rtl/%.f $(VERILATOR_WAIVERS) $(SLANG_WAIVERS)
+	@mkdir -p $(BUILD)/lint
+	@files=$$(sed -e 's://.*$$::' -e 's:#.*$$::' $< | tr -s ' \t' '\n\n' | grep -v '^[-+]' | grep . || true); \
+	if grep -qsE '^\s*module\s+$*\b' $$files; then top="$*"; else top=""; fi; \
+	models=""; \
+	for model in $(MACRO_MODELS); do \
+		if grep -qsw "$$(basename $$model .v)" $$files; then models="$$models -v $$model"; fi; \
+	done; \
+	echo "lint: $* (top $${top:-found by the tools})"; \
+	status=0; \
+	verilator --lint-only -Wall $(VERILATOR_WAIVERS) $$models \
+		-f $< $${top:+--top-module $$top} \
+		> $(BUILD)/lint/$*.verilator.log 2>&1 \
+		|| { cat $(BUILD)/lint/$*.verilator.log; echo "lint: Verilator found problems in $*"; status=1; }; \
+	slang -q -Weverything -Werror -f $(SLANG_WAIVERS) $$models \
+		-f $< $${top:+--top $$top} \
+		> $(BUILD)/lint/$*.slang.log 2>&1 \
+		|| { cat $(BUILD)/lint/$*.slang.log; echo "lint: slang found problems in $*"; status=1; }; \
+	exit $$status
+
+# Simulation
+test:
+	$(PYTHON) scripts/run_tests.py --tests dv/tests/tests.txt --known dv/tests/known_issues.txt \
+		--out $(BUILD)/test --jobs $(JOBS)
+
+# ET accuracy target, measured on the frames of the accuracy test
+ACCURACY_SIM ?= verilator
+
+accuracy:
+	@test -f $(BUILD)/test/accuracy/$(ACCURACY_SIM)/received.txt \
+		|| { echo "accuracy: run the accuracy test first (make test)"; exit 1; }
+	$(PYTHON) dv/model/accuracy.py $(BUILD)/test/accuracy/events.txt \
+		$(BUILD)/test/accuracy/$(ACCURACY_SIM)/received.txt
+
+# Mutants
+MUTANT_SIM ?= fourstate
+
+mutants-draw:
+	$(PYTHON) scripts/mutants_draw.py --table dv/mutants/mutants.tsv --tests dv/tests/tests.txt
+
+mutants:
+	$(PYTHON) scripts/mutants_run.py --table dv/mutants/mutants.tsv \
+		--units dv/mutants/units_enabled.txt --out $(BUILD)/mutants \
+		--jobs $(JOBS) --sim $(MUTANT_SIM)
+
+clean:
+	rm -rf $(BUILD)

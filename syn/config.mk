@@ -1,0 +1,47 @@
+# Layout of one unit of sandflat-jf on ASAP7
+#
+# The make call sets UNIT (the unit's top module), UNIT_FILELIST (its file
+# list, with paths from REPO_ROOT) and REPO_ROOT. One configuration and one
+# SDC serve every unit.
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+
+# Sources
+unit_files := $(shell sed -e 's://.*$$::' -e 's:\#.*$$::' $(UNIT_FILELIST) | tr -s ' \t' '\n\n' | grep -v '^[-+]' | grep .)
+export VERILOG_FILES = $(addprefix $(REPO_ROOT)/,$(unit_files))
+export VERILOG_INCLUDE_DIRS = $(REPO_ROOT)/rtl
+export SDC_FILE = $(REPO_ROOT)/syn/constraints.sdc
+
+# Corners
+# Setup is signed off at the slow corner and hold at the fast one.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Macros
+# Spy and table RAMs map to the platform's fakeram7 and fakeregfile macros.
+unit_macros := $(sort $(shell grep -ohE '\bfake(ram7|regfile)_[0-9]+x[0-9]+\b' $(VERILOG_FILES) /dev/null))
+export ADDITIONAL_LEFS = $(foreach macro,$(unit_macros),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(unit_macros),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan and placement
+export CORE_UTILIZATION = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY_LB_ADDON = 0.20
+
+# Pins
+# Units pass whole crossings between them, so several have thousands of
+# port bits. Pins take every track on two layers each way to fit the die.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Timing repair
+export HOLD_SLACK_MARGIN = 10
+export SETUP_SLACK_MARGIN = 0
