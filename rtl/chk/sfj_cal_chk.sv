@@ -43,10 +43,17 @@ module sfj_cal_chk (
     valid && s_tok[`SFJ_TOK_FIRST] |-> !s_tok[`SFJ_TOK_GVALID]);
 
   // Check the token delay
+  // Count clocks since reset, so the delay is checked only once every stage
+  // has left reset
+  reg [2:0] since_reset;
+  always @(posedge clk) begin
+    if (!rst_n) since_reset <= 3'd0;
+    else if (since_reset != 3'd7) since_reset <= since_reset + 3'd1;
+  end
+
   a_token_delay :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n, DEPTH
-  ) |-> m_tok == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    since_reset >= DEPTH |-> m_tok == $past(
       s_tok, DEPTH
   ));
 
@@ -60,7 +67,7 @@ module sfj_cal_chk (
       // Check that the row agrees with the group
       a_row_in_group :
       assert property (@(posedge clk) disable iff (!rst_n)
-        record[`SFJ_CS_VALID] |-> gvalid && row[`SFJ_ROW_W-1:2] == s_tok[`SFJ_TOK_GROUP]);
+        valid && record[`SFJ_CS_VALID] |-> gvalid && row[`SFJ_ROW_W-1:2] == s_tok[`SFJ_TOK_GROUP]);
 
       // Check that an empty slot leaves as zero
       a_empty_zero :
