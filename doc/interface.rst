@@ -352,9 +352,10 @@ Registers
 
 Every register is 32 bits wide. Reads of unused bits return zero. A write
 updates only the bytes whose strobe is set. Registers answer with no wait
-state. A spy memory access completes with exactly two wait states, reads
-and writes alike, because a write reads the 64-bit memory row, merges the
-strobed bytes and writes it back.
+state. An accepted spy memory access completes with exactly two wait
+states, reads and writes alike, because a write reads the 64-bit memory
+row, merges the strobed bytes and writes it back. A refused spy memory
+access completes with no wait state.
 
 An access ends with PSLVERR and has no effect, and a read returns zero, in
 these cases:
@@ -476,7 +477,9 @@ no frame for the crossing hold zero.
 ``ARM`` and ``PLAY`` are accepted in idle or frozen, and ``STOP`` while
 armed, triggered or playing. ``STOP`` during playback cancels a run that
 is still waiting for its start crossing and ends a running one after the
-crossing in progress. ``ARM`` also clears the trigger slot and crossing in
+crossing in progress. Each replayed crossing is committed in clock P+5 of
+its slot, so a ``STOP`` whose write completes in P+5 or earlier keeps that
+crossing from being replayed, and a later one lets it finish. ``ARM`` also clears the trigger slot and crossing in
 ``SPY_STATUS``. A ``SPY_CMD`` write with more than one bit set, or with
 a command that the state does not accept, ends with PSLVERR and has no
 effect, and a write of zero does nothing. Words 42 to 63 of an input row

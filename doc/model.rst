@@ -75,7 +75,9 @@ time order, a frame before a response of the same clock:
 
 ``R c data err``
    The next APB transfer completes in clock c. data is ``PRDATA`` in 8 hex
-   digits, or ``xxxxxxxx`` for a write. err is ``PSLVERR``.
+   digits, or ``xxxxxxxx`` for a write. err is ``PSLVERR``. A spy memory
+   access with its setup phase in clock s completes in s+3, also when it is
+   refused.
 
 A nibble written as ``x`` is not checked. The model writes it only where
 the specification gives no exact clock for an update, and a comment line
@@ -104,6 +106,43 @@ Lane counters                Crossing with phase 0 in clock P      P+8 to P+50
 A read that is far enough from these events is exact. Scenarios that check
 a counter value wait at least 51 clocks after the last lane error.
 
+Spy
+---
+
+The model records the spy ring as the specification describes it. A
+crossing issued while the ring records takes the next slot at its phase 0.
+Its input rows hold what each lane's receiver took as the frame (zero for a
+lane that entered no frame), and its output rows hold its output frame.
+Memory reads are answered after the datapath has run, so that an output row
+holds the frame that the model sent. ``PLAY`` replaces the lane words of the
+played crossings, in their slot clocks and at skew 0, by the input rows, and
+the receivers and the datapath then treat them as any other crossing. When
+a played slot still holds a recorded crossing and is played under the same
+crossing number and configuration, the model checks that the two frames are
+equal.
+
+The specification gives no clock for several spy changes. The model takes
+these windows, in clocks, and writes ``x`` into a nibble of ``SPY_STATUS``
+or ``SPY_TAG`` that may differ inside them:
+
+============================ =================================== ===============
+Change                       Reference                           Window
+============================ =================================== ===============
+Any ``SPY_CMD`` command      Completion of the write in clock t  t+1 to t+2
+Trigger seen in the state    Phase 0 of the trigger crossing, P  P to P+40
+Freeze after the last count  Phase 0 of the last crossing, P     P+56 to P+66
+Playback ends                Phase 0 of the last played, P       P+8 to P+24
+Slot taken by a crossing     Phase 0 of the crossing, P          P-1 to P+11
+Row or valid bit written     Nominal write clock w               w-3 to w+3
+============================ =================================== ===============
+
+The nominal write clock of input beat k is P+9+k, and that of output beat
+k is P+48+k. While the ring records, the valid-slot count of
+``SPY_STATUS`` is not checked. After a ``STOP`` that cuts a recording, a
+slot or memory word inside a window reads as either of its values. A slot
+that no crossing has taken since ``ARM`` has both valid bits clear, and its
+tag field reads as its old value or zero.
+
 Cases the model refuses
 -----------------------
 
@@ -112,8 +151,17 @@ The model stops with an error instead of guessing in these cases:
 * a reset that starts while a frame is on the output, because the
   expected file cannot list a cut frame;
 * an APB transfer whose setup or completion falls in reset;
-* a spy memory access or a ``SPY_CMD`` write, because the spy is not
-  modelled yet (its registers read their reset values);
+* an ``ARM`` that would be accepted while locked, unless its setup phase is
+  in phase 8, because the first recorded crossing would depend on how the
+  block decides it;
+* a ``STOP`` of a recording with its setup phase in phase 0 or 9 to 11;
+* an access whose acceptance depends on a spy change inside its window,
+  and a ``SPY_TAG`` read while the ring records;
+* a ``SPY_CMD`` write that sets a bit above bit 2;
+* a ``PLAY`` whose start crossing is issued within 2 clocks of the command
+  acting, a ``STOP`` that acts within 2 clocks of a played crossing's
+  boundary, a played row whose content is not certain, and live lane words
+  in the crossing before a playback, during it and in the crossing after;
 * an ``ORBIT_LEN`` write that completes within 3 clocks of a wrap or lock;
 * a ``SWAP_REQ`` that acts one or two clocks after a swapping marker;
 * a reset within two clocks of a swap, or a frame that runs past the end of
@@ -163,6 +211,18 @@ Scenario                Content
 ``registers``           Reset values, strobes, errors, clears meeting events
 ``accuracy``            10,000 crossings for the ET accuracy target
 ``review_*``            The worked cases of the design review
+``spy_roundtrip``       Capture on a crossing number and with triggers off, played
+                        back in later orbits with idle lanes; a replay under
+                        another crossing number
+``spy_trigger_xnum``    Trigger on a crossing number, count 8, ring read back
+``spy_trigger_err``     Trigger on the first lane flag, count 8, ring read back
+``spy_orbit_wrap``      Capture and playback across the wrap of a short orbit
+``spy_apb``             Spy accesses while idle, armed, triggered, frozen and
+                        playing, strobes, an edited slot played back
+``spy_play_stop``       ``STOP`` in a running playback
+``spy_undefined``       Spy memory bytes that were never written
+``counters``            Every lane counter of every kind, ``CNT_CLEAR``
+``counters_saturate``   ``MISM_CNT`` of every lane counting to 65535 and holding
 ======================= ==========================================================
 
 The ``review_*`` event files are also kept in ``dv/tests/cases``.

@@ -37,6 +37,24 @@ Scenarios and their named seeds:
   review_badcrc_reach 23  a bad CRC on lane 14 whose data was lost, jet at 12
   review_resync       24  RESYNC in phase 4 of crossing 100 with a swap pending,
                           a marker 8 clocks later
+  spy_roundtrip       25  capture on a crossing number and with triggers off,
+                          play back in later orbits with the lanes idle, and
+                          a replay under another crossing number
+  spy_trigger_xnum    26  trigger on a crossing number with count 8 under
+                          lane errors and skews, ring read back over APB
+  spy_trigger_err     27  trigger on the first lane flag with count 8, twice,
+                          ring read back over APB
+  spy_orbit_wrap      28  capture and playback of 8 crossings across the wrap
+                          of a 6-crossing orbit
+  spy_apb             29  spy memory, SPY_CTRL, SPY_PLAY and SPY_CMD while idle,
+                          armed, triggered, frozen, waiting and playing; an
+                          edited slot played back
+  counters            30  lane counters of every kind on every lane, CNT_CLEAR
+                          in a quiet gap and inside an event's window
+  counters_saturate   31  crossing mismatches on every lane in 65,600
+                          crossings, MISM_CNT stopping at 65535 (K)
+  spy_play_stop       32  STOP in the third crossing of an 8-crossing playback
+  spy_undefined       33  spy memory reads of bytes never written since reset
 """
 
 import argparse
@@ -99,7 +117,45 @@ def CRC_CNT(i):
     return 0x900 + 4 * i
 
 
+SPY_CTRL = 0x0A00
+SPY_CMD = 0x0A04
+SPY_STATUS = 0x0A08
+SPY_PLAY = 0x0A0C
+ARM, STOP, PLAY = 1, 2, 4
+
+
+def SPY_TAG(i):
+    return 0x0A10 + 4 * i
+
+
+def SPY_IN(row, word):
+    return 0x8000 + 256 * row + 4 * word
+
+
+def SPY_OUT(row, word):
+    return 0xE000 + 32 * row + 4 * word
+
+
+def spy_ctrl(count, xnum=None, errors=False):
+    return (1 if xnum is not None else 0) | (2 if errors else 0) | (count - 1) << 4 | (xnum or 0) << 16
+
+
+def spy_play(first, count, xnum):
+    return first | (count - 1) << 4 | xnum << 16
+
+
 APB_SPACING = 4
+# A spy memory transfer takes two wait states and keeps 8 clocks clear after it
+SPY_SPACING = 11
+
+
+def transfer_length(addr):
+    addr &= 0xFFFC
+    if 0x8000 <= addr < 0xE000 and (addr & 0xFF) < 4 * 42:
+        return SPY_SPACING
+    if 0xE000 <= addr < 0xE000 + 32 * 96:
+        return SPY_SPACING
+    return APB_SPACING
 
 
 class Scenario:
@@ -155,19 +211,24 @@ class Scenario:
 
     # APB
 
-    def free(self, clock):
+    def _clashes(self, clock, length):
+        return any(clock < s + taken and s < clock + length for s, taken in self.apb_setups)
+
+    def free(self, clock, addr=None):
         """First clock at or after clock where a transfer keeps its spacing."""
-        while any(abs(clock - s) < APB_SPACING for s in self.apb_setups):
+        length = APB_SPACING if addr is None else transfer_length(addr)
+        while self._clashes(clock, length):
             clock += 1
         return clock
 
     def _apb(self, clock, record):
-        if any(abs(clock - s) < APB_SPACING for s in self.apb_setups):
+        length = transfer_length(record[1])
+        if self._clashes(clock, length):
             raise ValueError(f"{self.name}: APB transfer in clock {clock} is too close to another")
         slot, phase = self.events.locate(clock)
         self.events.slots[slot].apb.append((phase,) + record)
-        self.apb_setups.append(clock)
-        return clock + APB_SPACING
+        self.apb_setups.append((clock, length))
+        return clock + length
 
     def write(self, clock, addr, data, strb=0xF):
         return self._apb(clock, ("W", addr, data & 0xFFFFFFFF, strb))
@@ -177,13 +238,20 @@ class Scenario:
 
     def writes(self, clock, pairs):
         for addr, data in pairs:
-            clock = self.write(self.free(clock), addr, data)
+            clock = self.write(self.free(clock, addr), addr, data)
         return clock
 
     def reads(self, clock, addrs):
         for addr in addrs:
-            clock = self.read(self.free(clock), addr)
+            clock = self.read(self.free(clock, addr), addr)
         return clock
+
+    def arm(self, slot):
+        """ARM with its setup in phase 8, clear of the aligned header and the next crossing."""
+        return self.write(self.clock(slot, 8), SPY_CMD, ARM)
+
+    def stop(self, slot, phase=3):
+        return self.write(self.clock(slot, phase), SPY_CMD, STOP)
 
     # Physics
 
@@ -1058,6 +1126,378 @@ def scenario_review_resync(sc, crossings):
     sc.read(sc.clock(relock + 6, 2), SEED_THR(0))
 
 
+# Spy scenarios
+
+def spy_lanes_idle(sc, first_slot, last_slot):
+    """Live lanes send nothing in slots first_slot to last_slot."""
+    sc.events.off[first_slot : last_slot + 1, :] = True
+
+
+def spy_readback(sc, clock, slot, data_row):
+    """Tag, header, trailer and one data row of the input, and four output rows of a slot."""
+    addrs = [SPY_TAG(slot)]
+    for k in (0, data_row, 11):
+        addrs += [SPY_IN(12 * slot + k, word) for word in range(42)]
+    for k in (0, 1, 2 + slot % 6, 11):
+        addrs += [SPY_OUT(12 * slot + k, word) for word in range(8)]
+    return sc.reads(clock, addrs)
+
+
+def scenario_spy_roundtrip(sc, crossings):
+    orbit = 48
+    lock = 2
+    sc.__init__(sc.name, SEEDS["spy_roundtrip"], lock + 5 * orbit + 12)
+    rng = sc.rng
+    sc.write(sc.clock(0), ORBIT_LEN, orbit)
+    sc.number(lock, orbit)
+    for k in range(lock, sc.slots, orbit):
+        sc.mark(k)
+    skews = rng.integers(0, 7, LANES)
+    for k in range(lock, sc.slots):
+        sc.set_towers(k, random_physics(rng))
+        sc.events.skew[k] = skews
+
+    def orbit_slot(number, xnum):
+        return lock + number * orbit + xnum
+
+    # Trigger on crossing 20 with count 5, ARM in crossing 10
+    sc.write(sc.clock(lock + 2), SPY_CTRL, spy_ctrl(5, xnum=20))
+    sc.arm(orbit_slot(0, 10))
+    sc.note(orbit_slot(0, 10), "ARM: crossings 11 to 18 fill slots 0 to 7, 19 slot 0, trigger on 20 in slot 1")
+    sc.read(sc.clock(orbit_slot(0, 15), 2), SPY_STATUS)
+    clock = sc.reads(sc.clock(orbit_slot(0, 32)), [SPY_STATUS] + [SPY_TAG(i) for i in range(8)])
+
+    # Play slots 1 to 5 at crossings 20 to 24 of orbit 1, the lanes idle
+    clock = sc.write(sc.free(clock), SPY_PLAY, spy_play(1, 5, 20))
+    clock = sc.reads(sc.free(clock), [SPY_PLAY, SPY_CTRL])
+    sc.write(sc.clock(orbit_slot(0, 36), 4), SPY_CMD, PLAY)
+    sc.read(sc.clock(orbit_slot(0, 40), 2), SPY_STATUS)
+    spy_lanes_idle(sc, orbit_slot(1, 18), orbit_slot(1, 27))
+    sc.note(orbit_slot(1, 20), "playback of crossings 20 to 24 from slots 1 to 5")
+    sc.read(sc.clock(orbit_slot(1, 22), 2), SPY_STATUS)
+    sc.read(sc.clock(orbit_slot(1, 28), 2), SPY_STATUS)
+
+    # Triggers off: record from crossing 34 of orbit 1, STOP in crossing 6 of orbit 2
+    sc.write(sc.clock(orbit_slot(1, 30)), SPY_CTRL, spy_ctrl(1))
+    sc.arm(orbit_slot(1, 33))
+    sc.stop(orbit_slot(2, 6))
+    sc.note(orbit_slot(2, 6), "STOP: slots 5, 6 and 7 hold crossings 47, 0 and 1 in full")
+    clock = sc.reads(sc.clock(orbit_slot(2, 10)), [SPY_STATUS] + [SPY_TAG(i) for i in range(8)])
+    clock = sc.write(sc.free(clock), SPY_PLAY, spy_play(5, 3, 47))
+    sc.write(sc.clock(orbit_slot(2, 30), 4), SPY_CMD, PLAY)
+    spy_lanes_idle(sc, orbit_slot(2, 45), orbit_slot(3, 5))
+    sc.note(orbit_slot(2, 47), "playback of crossings 47, 0 and 1 across the wrap from slots 5 to 7")
+
+    # Slot 1 holds crossing 20; played at crossing 30 every header is a crossing mismatch
+    sc.write(sc.clock(orbit_slot(3, 10)), SPY_PLAY, spy_play(1, 1, 30))
+    sc.write(sc.clock(orbit_slot(3, 12), 4), SPY_CMD, PLAY)
+    spy_lanes_idle(sc, orbit_slot(3, 28), orbit_slot(3, 33))
+    sc.note(orbit_slot(3, 30), "slot 1 (crossing 20) played at crossing 30: every lane a crossing mismatch")
+    clock = sc.reads(sc.clock(orbit_slot(3, 40)), [SPY_STATUS, MISM_CNT(0), MISM_CNT(27), MISS_CNT(0)])
+    if sc.events.locate(clock)[0] >= sc.slots - 8:
+        raise ValueError("spy_roundtrip: reads do not fit")
+
+
+def _lane_faults(sc, rng, slots):
+    """One lane fault in some of the slots: bad CRC, lane off, slip or trailer marker."""
+    for k in slots:
+        kind = rng.integers(0, 5)
+        lane = int(rng.integers(0, LANES))
+        if kind == 0:
+            sc.events.crcbad[k, lane] = True
+        elif kind == 1:
+            sc.events.off[k, lane] = True
+        elif kind == 2:
+            sc.events.hdrx[k, lane] = (sc.events.slots[k].xnum + 1) & 0xFFF
+        elif kind == 3:
+            sc.events.trlm[k, lane] = 0x55
+
+
+def scenario_spy_trigger_xnum(sc, crossings):
+    lock = 2
+    sc.__init__(sc.name, SEEDS["spy_trigger_xnum"], lock + 40 + 8 * 159 * SPY_SPACING // 12 + 8)
+    rng = sc.rng
+    sc.mark(lock)
+    sc.number(lock)
+    skews = rng.integers(0, 7, LANES)
+    for k in range(lock, lock + 40):
+        sc.set_towers(k, random_physics(rng))
+        # Skews only rise, except one drop in a recorded crossing
+        skews = np.maximum(skews, np.where(rng.random(LANES) < 0.05, rng.integers(0, 7, LANES), 0))
+        sc.events.skew[k] = skews
+    sc.events.skew[lock + 40 :] = skews
+    sc.events.skew[lock + 14 :, 8] = 0
+    sc.note(lock + 14, "skew of lane 8 drops to 0: the header falls inside the old frame")
+    _lane_faults(sc, rng, range(lock + 7, lock + 20, 2))
+
+    sc.write(sc.clock(lock + 1), SPY_CTRL, spy_ctrl(8, xnum=11))
+    sc.arm(lock + 5)
+    sc.note(lock + 6, "recording from crossing 6; trigger on 11 in slot 5, crossings 11 to 18 fill every slot")
+    sc.read(sc.clock(lock + 8, 2), SPY_STATUS)
+    clock = sc.reads(sc.clock(lock + 32), [SPY_STATUS, SPY_CTRL])
+    for slot in range(8):
+        clock = spy_readback(sc, clock, slot, 1 + (slot * 3) % 10)
+    if sc.events.locate(clock)[0] >= sc.slots - 4:
+        raise ValueError("spy_trigger_xnum: reads do not fit")
+
+
+def scenario_spy_trigger_err(sc, crossings):
+    lock = 2
+    sc.__init__(sc.name, SEEDS["spy_trigger_err"], lock + 100 + 9 * 159 * SPY_SPACING // 12)
+    rng = sc.rng
+    sc.mark(lock)
+    sc.number(lock)
+    sc.events.skew[lock:] = rng.integers(0, 7, LANES)
+    for k in list(range(lock, lock + 40)) + list(range(sc.slots - 60, sc.slots)):
+        et = pileup(rng, 0.5)
+        gaussian_jet(et, rng, rng.uniform(2, 37), rng.uniform(6, 21), rng.uniform(60, 800), 1.0)
+        sc.set_towers(k, pack(et))
+
+    # First episode: bad CRC on lane 9 in crossing 13 triggers, later errors are recorded
+    sc.write(sc.clock(lock + 1), SPY_CTRL, spy_ctrl(8, errors=True))
+    sc.arm(lock + 3)
+    sc.events.crcbad[lock + 13, 9] = True
+    sc.events.off[lock + 15, 0] = True
+    sc.events.hdrx[lock + 17, 27] = 5
+    sc.events.trlm[lock + 19, 14] = 0x00
+    sc.events.crcbad[lock + 22, 3] = True
+    sc.note(lock + 13, "first lane flag since ARM: bad CRC on lane 9, slot 1")
+    clock = sc.reads(sc.clock(lock + 36), [SPY_STATUS, SPY_CTRL])
+    for slot in range(8):
+        clock = spy_readback(sc, clock, slot, 1 + (slot * 7) % 10)
+
+    # Second episode: both triggers on, the missing header in crossing 1xx comes first
+    start = sc.events.locate(clock)[0] + 2
+    clock = sc.write(sc.free(sc.clock(start)), SPY_CTRL, spy_ctrl(8, xnum=start + 9 - lock, errors=True))
+    sc.arm(start + 1)
+    sc.events.off[start + 6, 5] = True
+    sc.events.hdrm[start + 8, 20] = 0x00
+    sc.note(start + 6, "lane 5 off: missing header triggers before the trigger crossing number")
+    clock = sc.reads(sc.clock(start + 20), [SPY_STATUS] + [SPY_TAG(i) for i in range(8)])
+    addrs = []
+    for slot in range(8):
+        addrs += [SPY_IN(12 * slot, 2 * 5), SPY_IN(12 * slot, 2 * 5 + 1), SPY_IN(12 * slot + 11, 2 * 5)]
+        addrs += [SPY_OUT(12 * slot, word) for word in range(8)]
+    clock = sc.reads(clock, addrs)
+    if sc.events.locate(clock)[0] >= sc.slots - 4:
+        raise ValueError("spy_trigger_err: reads do not fit")
+
+
+def scenario_spy_orbit_wrap(sc, crossings):
+    orbit = 6
+    lock = 2
+    sc.__init__(sc.name, SEEDS["spy_orbit_wrap"], lock + 80)
+    rng = sc.rng
+    sc.write(sc.clock(0), ORBIT_LEN, orbit)
+    sc.number(lock, orbit)
+    for k in range(lock, sc.slots, orbit):
+        sc.mark(k)
+    sc.events.skew[lock:] = rng.integers(0, 7, LANES)
+    for k in range(lock, sc.slots):
+        sc.set_towers(k, random_physics(rng))
+
+    # Recording from crossing 3 of orbit 1; trigger on crossing 4 counts 4, 5, 0, 1, 2, 3, 4, 5
+    sc.write(sc.clock(lock + 1), SPY_CTRL, spy_ctrl(8, xnum=4))
+    sc.arm(lock + 8)
+    sc.note(lock + 9, "recording from crossing 3; trigger on 4 in slot 1, eight crossings across two wraps")
+    clock = sc.reads(sc.clock(lock + 30), [SPY_STATUS] + [SPY_TAG(i) for i in range(8)])
+    clock = sc.reads(clock, [SPY_IN(12 * 3, 0), SPY_IN(12 * 3, 1), SPY_OUT(12 * 3, 0), SPY_OUT(12 * 3 + 11, 0)])
+
+    # Play them back from slot 1 at the next crossing 4, the lanes idle
+    clock = sc.write(sc.free(clock), SPY_PLAY, spy_play(1, 8, 4))
+    slot = sc.events.locate(clock)[0] + 1
+    while (slot - lock) % orbit != 1:
+        slot += 1
+    sc.write(sc.clock(slot, 4), SPY_CMD, PLAY)
+    first = slot + 3
+    spy_lanes_idle(sc, first - 2, first + 9)
+    sc.note(first, "playback of crossings 4, 5, 0, 1, 2, 3, 4, 5 from slots 1 to 0")
+    sc.read(sc.clock(first + 4, 2), SPY_STATUS)
+    sc.read(sc.clock(first + 12, 2), SPY_STATUS)
+
+
+def scenario_spy_apb(sc, crossings):
+    lock = 90
+    sc.__init__(sc.name, SEEDS["spy_apb"], lock + 130)
+    rng = sc.rng
+
+    # Idle and unlocked: memories, strobes and commands
+    clock = sc.clock(0)
+    for addr in (SPY_IN(0, 0), SPY_IN(95, 41), SPY_OUT(0, 0), SPY_OUT(95, 7), SPY_IN(40, 17), SPY_OUT(50, 3)):
+        clock = sc.write(sc.free(clock, addr), addr, int(rng.integers(0, 1 << 32)))
+        clock = sc.read(sc.free(clock, addr), addr)
+        for strb in (0x5, 0xA, 0x1, 0x0, 0x8):
+            clock = sc.write(sc.free(clock, addr), addr, int(rng.integers(0, 1 << 32)), strb)
+            clock = sc.read(sc.free(clock, addr), addr)
+    clock = sc.reads(sc.free(clock), [SPY_IN(12, 42), SPY_IN(12, 63)])
+    for bits in (STOP, PLAY | ARM, ARM | STOP, 0):
+        clock = sc.write(sc.free(clock), SPY_CMD, bits)
+    clock = sc.write(sc.free(clock), SPY_CMD, STOP, 0x0)
+    clock = sc.reads(sc.free(clock), [SPY_STATUS, SPY_CMD])
+    if sc.events.locate(clock)[0] >= lock - 2:
+        raise ValueError("spy_apb: idle accesses do not fit before the lock")
+
+    sc.mark(lock)
+    sc.number(lock)
+    sc.events.skew[lock:] = rng.integers(0, 7, LANES)
+    for k in range(lock, sc.slots):
+        sc.set_towers(k, random_physics(rng))
+
+    # Armed: trigger on crossing 30 with count 8
+    sc.write(sc.clock(lock + 2), SPY_CTRL, spy_ctrl(8, xnum=30))
+    sc.write(sc.clock(lock + 3), SPY_PLAY, spy_play(0, 1, 0))
+    sc.arm(lock + 5)
+    clock = sc.clock(lock + 7)
+    armed = [("R", SPY_IN(0, 0)), ("W", SPY_IN(0, 0)), ("R", SPY_OUT(95, 7)), ("W", SPY_OUT(95, 7)),
+             ("W", SPY_CTRL), ("W", SPY_PLAY), ("C", ARM), ("C", PLAY), ("R", SPY_STATUS), ("R", SPY_CTRL),
+             ("R", SPY_PLAY), ("C", ARM | PLAY), ("C", 0)]
+
+    def probe(clock, accesses):
+        for kind, what in accesses:
+            if kind == "R":
+                clock = sc.read(sc.free(clock, what), what)
+            elif kind == "W":
+                clock = sc.write(sc.free(clock, what), what, 0x0F0F0F0F)
+            else:
+                clock = sc.write(sc.free(clock), SPY_CMD, what)
+        return clock
+
+    clock = probe(clock, armed)
+    if sc.events.locate(clock)[0] >= lock + 29:
+        raise ValueError("spy_apb: armed accesses do not fit")
+    sc.note(lock + 7, "armed: memory, SPY_CTRL, SPY_PLAY, ARM and PLAY refused")
+
+    # Triggered: crossing 30 in slot 0 (recording from crossing 6), frozen after crossing 37
+    probe(sc.clock(lock + 34), [("R", SPY_STATUS), ("R", SPY_IN(1, 1)), ("W", SPY_OUT(1, 1)), ("W", SPY_CTRL),
+                                ("C", ARM)])
+    sc.note(lock + 34, "triggered: memory, SPY_CTRL and ARM refused")
+
+    # Frozen: STOP refused, memory read back, a tower edited in slot 2 (crossing 32)
+    clock = probe(sc.clock(lock + 46), [("C", STOP), ("R", SPY_STATUS), ("R", SPY_IN(0, 0)), ("R", SPY_OUT(95, 7))])
+    edit = SPY_IN(12 * 2 + 3, 15)
+    clock = sc.read(sc.free(clock, edit), edit)
+    clock = sc.write(sc.free(clock, edit), edit, 0x0000007F, 0x1)
+    clock = sc.read(sc.free(clock, edit), edit)
+    sc.note(lock + 46, "slot 2 lane 10 row 8 edited: the replay fails that lane's CRC and uses the tower")
+
+    # Play slot 2 at crossing 100, cancel while waiting, then play slots 2 to 4
+    clock = sc.write(sc.free(clock), SPY_PLAY, spy_play(2, 1, 100))
+    sc.write(sc.clock(lock + 56, 4), SPY_CMD, PLAY)
+    probe(sc.clock(lock + 58), [("R", SPY_STATUS), ("R", SPY_IN(2, 2)), ("W", SPY_PLAY), ("W", SPY_CTRL),
+                                ("C", ARM), ("C", PLAY)])
+    sc.write(sc.clock(lock + 62, 4), SPY_CMD, STOP)
+    sc.note(lock + 62, "STOP while playback waits: cancelled")
+    clock = probe(sc.clock(lock + 64), [("R", SPY_STATUS), ("R", SPY_IN(2, 2))])
+    clock = sc.write(sc.free(clock), SPY_PLAY, spy_play(2, 3, 100))
+    sc.write(sc.clock(lock + 70, 4), SPY_CMD, PLAY)
+    spy_lanes_idle(sc, lock + 98, lock + 104)
+    sc.note(lock + 100, "playback of slots 2, 3 and 4 at crossings 100 to 102")
+    probe(sc.clock(lock + 101), [("R", SPY_STATUS), ("R", SPY_OUT(0, 0)), ("W", SPY_IN(0, 0))])
+    clock = probe(sc.clock(lock + 106), [("R", SPY_STATUS), ("R", SPY_OUT(0, 0)), ("R", SPY_IN(0, 0)), ("C", STOP)])
+    clock = sc.reads(sc.free(clock), [MISS_CNT(0), MISM_CNT(0), CRC_CNT(10)] + [SPY_TAG(i) for i in range(8)])
+    if sc.events.locate(clock)[0] >= sc.slots - 4:
+        raise ValueError("spy_apb: reads do not fit")
+
+
+def scenario_spy_play_stop(sc, crossings):
+    orbit = 40
+    lock = 2
+    sc.__init__(sc.name, SEEDS["spy_play_stop"], lock + 2 * orbit + 40)
+    rng = sc.rng
+    sc.write(sc.clock(0), ORBIT_LEN, orbit)
+    sc.number(lock, orbit)
+    sc.mark(lock)
+    sc.events.skew[lock:] = rng.integers(0, 7, LANES)
+    for k in range(lock, sc.slots):
+        sc.set_towers(k, random_physics(rng))
+
+    # Recording from crossing 2, so crossings 10 to 17 fill slots 0 to 7
+    sc.write(sc.clock(lock + 1), SPY_CTRL, spy_ctrl(8, xnum=10))
+    sc.arm(lock + 1)
+    clock = sc.reads(sc.clock(lock + 30), [SPY_STATUS, SPY_TAG(0)])
+    sc.write(sc.free(clock), SPY_PLAY, spy_play(0, 8, 10))
+    sc.write(sc.clock(lock + orbit, 4), SPY_CMD, PLAY)
+    first = lock + orbit + 10
+    spy_lanes_idle(sc, first - 2, first + 9)
+    sc.write(sc.clock(first + 2, 4), SPY_CMD, STOP)
+    sc.note(first + 2, "STOP in phase 6 of the third played crossing: crossings 10 to 12 are played, "
+                       "13 to 19 come from the idle lanes")
+    clock = sc.reads(sc.clock(first + 12), [SPY_STATUS, MISS_CNT(0), MISM_CNT(0), SPY_IN(0, 0)])
+    if sc.events.locate(clock)[0] >= sc.slots - 8:
+        raise ValueError("spy_play_stop: reads do not fit")
+
+
+def scenario_spy_undefined(sc, crossings):
+    sc.__init__(sc.name, SEEDS["spy_undefined"], 40)
+    sc.mark(2)
+    sc.number(2)
+    clock = sc.reads(sc.clock(0), [SPY_IN(0, 0), SPY_IN(95, 41), SPY_OUT(0, 0), SPY_OUT(95, 7)])
+    clock = sc.write(sc.free(clock, SPY_IN(7, 3)), SPY_IN(7, 3), 0x0000BEEF, 0x3)
+    clock = sc.read(sc.free(clock, SPY_IN(7, 3)), SPY_IN(7, 3))
+    clock = sc.write(sc.free(clock, SPY_OUT(9, 2)), SPY_OUT(9, 2), 0x12000000, 0x8)
+    clock = sc.read(sc.free(clock, SPY_OUT(9, 2)), SPY_OUT(9, 2))
+    sc.reads(sc.free(clock), [SPY_STATUS, SPY_TAG(0)])
+
+
+def scenario_counters(sc, crossings):
+    lock = 2
+    count = crossings or 1200
+    sc.__init__(sc.name, SEEDS["counters"], lock + count + 100)
+    sc.mark(lock)
+    sc.number(lock)
+    lanes = np.arange(LANES)
+    for k in range(lock, lock + count):
+        # Each lane a fault every crossing, its kind rotating
+        kind = (lanes + k) % 3
+        sc.events.off[k, kind == 0] = True
+        sc.events.hdrx[k, kind == 1] = (sc.events.slots[k].xnum + 7) & 0xFFF
+        sc.events.crcbad[k, kind == 2] = True
+    sc.note(lock, "every lane faults in every crossing: missing header, mismatch, bad CRC in turn")
+    sc.read(sc.clock(lock + 200, 3), MISS_CNT(4))
+
+    # Quiet gap: lanes clean, CNT_CLEAR, then a short burst counted exactly
+    quiet = lock + count
+    every = [MISS_CNT(i) for i in range(LANES)] + [MISM_CNT(i) for i in range(LANES)] + [CRC_CNT(i) for i in range(LANES)]
+    clock = sc.reads(sc.clock(quiet + 5), every)
+    slot = sc.events.locate(clock)[0] + 2
+    sc.write(sc.clock(slot), CTRL, CNT_CLEAR)
+    sc.note(slot, "CNT_CLEAR with no event in flight")
+    clock = sc.reads(sc.clock(slot + 1), [MISS_CNT(0), MISM_CNT(13), CRC_CNT(27)])
+    burst = sc.events.locate(clock)[0] + 2
+    for k in range(burst, burst + 4):
+        sc.events.off[k, 0] = True
+        sc.events.crcbad[k, 27] = True
+    sc.events.hdrx[burst + 1, 13] = 99
+    clock = sc.reads(sc.clock(burst + 9), [MISS_CNT(0), MISM_CNT(13), CRC_CNT(27)])
+
+    # CNT_CLEAR inside the counting window of a lane 0 missing header: the count is 0 or 1
+    meet = sc.events.locate(clock)[0] + 2
+    sc.events.off[meet, 0] = True
+    sc.write(sc.clock(meet + 1, 8), CTRL, CNT_CLEAR)
+    sc.note(meet, "lane 0 missing header, CNT_CLEAR inside its counting window")
+    clock = sc.reads(sc.clock(meet + 8), [MISS_CNT(0), CRC_CNT(27)])
+    if sc.events.locate(clock)[0] >= sc.slots - 2:
+        raise ValueError("counters: reads do not fit")
+
+
+def scenario_counters_saturate(sc, crossings):
+    lock = 2
+    count = crossings or 65600
+    sc.__init__(sc.name, SEEDS["counters_saturate"], lock + count + 20)
+    sc.mark(lock)
+    sc.number(lock)
+    # Every header carries the next crossing's number, so every lane is a crossing mismatch
+    for k in range(lock, lock + count):
+        sc.events.slots[k].xnum = (sc.events.slots[k].xnum + 1) % 3564
+    sc.note(lock, "every lane a crossing mismatch in every crossing")
+    for k in (lock + 30000, lock + count - 100):
+        sc.reads(sc.clock(k), [MISM_CNT(0), MISM_CNT(27), MISS_CNT(0)])
+    end = lock + count
+    sc.reads(sc.clock(end + 6), [MISM_CNT(0), MISM_CNT(13), MISM_CNT(27), CRC_CNT(13)])
+    sc.write(sc.clock(end + 10), CTRL, CNT_CLEAR)
+    sc.reads(sc.clock(end + 11), [MISM_CNT(0), MISM_CNT(27)])
+
+
 SCENARIOS = {
     "basic": scenario_basic,
     "random": scenario_random,
@@ -1083,6 +1523,15 @@ SCENARIOS = {
     "review_eta_edge": scenario_review_eta_edge,
     "review_badcrc_reach": scenario_review_badcrc_reach,
     "review_resync": scenario_review_resync,
+    "spy_roundtrip": scenario_spy_roundtrip,
+    "spy_trigger_xnum": scenario_spy_trigger_xnum,
+    "spy_trigger_err": scenario_spy_trigger_err,
+    "spy_orbit_wrap": scenario_spy_orbit_wrap,
+    "spy_apb": scenario_spy_apb,
+    "counters": scenario_counters,
+    "counters_saturate": scenario_counters_saturate,
+    "spy_play_stop": scenario_spy_play_stop,
+    "spy_undefined": scenario_spy_undefined,
 }
 SEEDS = {name: number for number, name in enumerate(SCENARIOS, 1)}
 

@@ -106,6 +106,398 @@ class Ambiguous(Exception):
     """The event file puts something where the specification leaves the outcome open."""
 
 
+# Spy
+SPY_SLOTS = 8
+SPY_BEATS = 12
+SPY_IN_WORDS = 42
+SPY_OUT_WORDS = 8
+SPY_CTRL = 0x0A00
+SPY_CMD = 0x0A04
+SPY_STATUS = 0x0A08
+SPY_PLAY = 0x0A0C
+SPY_TAG_FIRST = 0x0A10
+SPY_IN_FIRST = 0x8000
+SPY_OUT_FIRST = 0xE000
+SPY_WAIT_STATES = 2
+SPY_ARM, SPY_STOP, SPY_PLAY_CMD = 1, 2, 4
+SPY_PLAY_COMMIT = 5
+SPY_IDLE, SPY_ARMED, SPY_TRIGGERED, SPY_FROZEN = 0, 1, 2, 3
+SPY_IN_BEAT = 9
+
+# Windows in clocks, where the specification gives no exact clock, in which
+# a read may see either side of a spy change. An access whose outcome
+# depends on the side is refused as ambiguous.
+SPY_CMD_SEEN = (1, 2)
+SPY_TAKE = (-1, 11)
+SPY_WRITE_SLACK = 3
+SPY_TRIGGER_SEEN = (0, 40)
+SPY_FREEZE_SEEN = (LAST_BEAT - 3, LAST_BEAT + 7)
+SPY_PLAY_END = (8, 24)
+
+
+def spy_memory_place(addr):
+    """('in' or 'out', row, word) of a spy memory address in the map."""
+    if addr >= SPY_OUT_FIRST:
+        offset = addr - SPY_OUT_FIRST
+        return "out", offset // 32, (offset % 32) // 4
+    offset = addr - SPY_IN_FIRST
+    return "in", offset // 256, (offset % 256) // 4
+
+
+class SpySnapshot:
+    """What SPY_STATUS and SPY_TAG show from some clock on."""
+
+    def __init__(self, state=SPY_IDLE, playing=False, trigger_slot=0, trigger_xnum=0, slots=None):
+        self.state = state
+        self.playing = playing
+        self.trigger_slot = trigger_slot
+        self.trigger_xnum = trigger_xnum
+        # Per slot a list of possible (tag, input valid, output valid), or None while recording
+        self.slots = slots
+
+    def but(self, **changes):
+        copy = SpySnapshot(self.state, self.playing, self.trigger_slot, self.trigger_xnum, self.slots)
+        for name, value in changes.items():
+            setattr(copy, name, value)
+        return copy
+
+    @property
+    def busy(self):
+        return self.state in (SPY_ARMED, SPY_TRIGGERED) or self.playing
+
+    def status_values(self):
+        low = (self.state | self.playing << 2 | self.trigger_slot << 4 | self.trigger_xnum << 16)
+        if self.slots is None:
+            # Valid slots change while recording, so the nibble is not checked
+            return [low, low | 8 << 8]
+        least = sum(all(i and o for _, i, o in options) for options in self.slots)
+        most = sum(any(i and o for _, i, o in options) for options in self.slots)
+        return [low | count << 8 for count in range(least, most + 1)]
+
+    def tag_values(self, slot):
+        if self.slots is None:
+            return None
+        return [tag | i << 16 | o << 17 for tag, i, o in self.slots[slot]]
+
+
+class SpyRecord:
+    __slots__ = ("index", "start", "xnum", "slot", "cut")
+
+    def __init__(self, index, start, xnum, slot):
+        self.index = index
+        self.start = start
+        self.xnum = xnum
+        self.slot = slot
+        self.cut = None
+
+
+class Spy:
+    """Spy ring, its registers and playback, as seen at the APB port and the lanes."""
+
+    def __init__(self, clock):
+        self.ctrl = 0
+        self.play = 0
+        self.timeline = [(clock, clock, SpySnapshot(slots=[[(0, 0, 0)] for _ in range(SPY_SLOTS)]))]
+        self.state = SPY_IDLE
+        self.playing = False
+        self.tags = [0] * SPY_SLOTS
+        self.taken_since_arm = [False] * SPY_SLOTS
+        self.records = []
+        self.slot_records = [[] for _ in range(SPY_SLOTS)]
+        self.next_slot = 0
+        self.remaining = None
+        self.last_counted = None
+        self.trigger_slot = 0
+        self.trigger_xnum = 0
+        self.freeze_clock = None
+        self.arm_clock = clock
+        self.tags_at_arm = [0] * SPY_SLOTS
+        # Memory writes by row: [clock, uncertain, payload]
+        self.memory = {}
+        self.cancelled = None
+        self.play_wait = None
+        self.play_queue = []
+        self.play_last = None
+        self.play_stop_after = None
+        self.play_end_pending = None
+        self.stop_writes = []
+        self.played = []
+
+    # Visible state
+
+    def show(self, lo, hi, snapshot):
+        self.timeline.append((lo, hi, snapshot))
+        self.timeline.sort(key=lambda entry: entry[0])
+
+    def snapshots(self, first, last=None):
+        """Every snapshot that a read with its setup in clocks first to last may see."""
+        last = first if last is None else last
+        seen = []
+        for clock in range(first, last + 1):
+            options = []
+            for lo, hi, snapshot in self.timeline:
+                if hi < clock:
+                    options = [snapshot]
+                elif lo <= clock:
+                    options.append(snapshot)
+            seen += [s for s in options if s not in seen]
+        return seen
+
+    def current(self):
+        return self.timeline[-1][2]
+
+    def busy_at(self, first, last, what):
+        answers = {s.busy for s in self.snapshots(first, last)}
+        if len(answers) != 1:
+            raise Ambiguous(f"{what} in clocks {first} to {last} meets a spy state change whose clock is "
+                            "not specified")
+        return answers.pop()
+
+    # Recording
+
+    def _slots_frozen(self, clock, cut):
+        """Slot options when the ring freezes in clock (cut: by STOP, with frames in flight)."""
+        slots = []
+        for slot in range(SPY_SLOTS):
+            # ARM clears the valid bits; whether it clears the tag field too is not specified
+            unwritten = list(dict.fromkeys([(self.tags_at_arm[slot], 0, 0), (0, 0, 0)]))
+            records = [r for r in self.slot_records[slot] if r.start >= self.arm_clock]
+            if not records:
+                slots.append(unwritten)
+                continue
+            latest = records[-1]
+            if not cut:
+                slots.append([(latest.xnum, 1, 1)])
+                continue
+            ins = self._flag(clock, latest.start + SPY_IN_BEAT + SPY_BEATS - 1)
+            outs = self._flag(clock, latest.start + LAST_BEAT)
+            options = [(latest.xnum, i, o) for i in ins for o in outs]
+            if clock <= latest.start + SPY_TAKE[1]:
+                # The slot may still hold the crossing before
+                options += [(records[-2].xnum, 1, 1)] if len(records) >= 2 else unwritten
+            slots.append(list(dict.fromkeys(options)))
+        return slots
+
+    @staticmethod
+    def _flag(clock, done):
+        if clock > done + SPY_WRITE_SLACK:
+            return [1]
+        if clock < done - SPY_WRITE_SLACK:
+            return [0]
+        return [0, 1]
+
+    def _write(self, kind, row, clock, payload):
+        self.memory.setdefault((kind, row), []).append([clock, False, payload])
+
+    def record(self, index, start, xnum, rows, flagged):
+        """Crossing issued in clock start while the ring records."""
+        if self.state not in (SPY_ARMED, SPY_TRIGGERED):
+            return
+        if self.state == SPY_TRIGGERED and self.remaining == 0:
+            return
+        slot = self.next_slot
+        self.next_slot = (slot + 1) % SPY_SLOTS
+        record = SpyRecord(index, start, xnum, slot)
+        self.records.append(record)
+        self.slot_records[slot].append(record)
+        self.taken_since_arm[slot] = True
+        self.tags[slot] = xnum
+        for k in range(SPY_BEATS):
+            self._write("in", SPY_BEATS * slot + k, start + SPY_IN_BEAT + k, ("row", record, rows[k]))
+            self._write("out", SPY_BEATS * slot + k, start + FIRST_BEAT + k, ("frame", record, k))
+
+        if self.state == SPY_ARMED:
+            match_xnum = self.ctrl & 1 and xnum == (self.ctrl >> 16) & 0xFFF
+            match_error = self.ctrl >> 1 & 1 and flagged
+            if match_xnum or match_error:
+                self.state = SPY_TRIGGERED
+                self.trigger_slot = slot
+                self.trigger_xnum = xnum
+                self.remaining = (self.ctrl >> 4) & 7
+                self.show(start + SPY_TRIGGER_SEEN[0], start + SPY_TRIGGER_SEEN[1],
+                          self.current().but(state=SPY_TRIGGERED, trigger_slot=slot, trigger_xnum=xnum))
+        else:
+            self.remaining -= 1
+        if self.state == SPY_TRIGGERED and self.remaining == 0:
+            self.freeze_clock = start + LAST_BEAT
+            self.last_counted = record
+
+    def tick(self, clock):
+        if self.freeze_clock == clock:
+            self.freeze_clock = None
+            self.state = SPY_FROZEN
+            last = self.last_counted.start
+            self.show(last + SPY_FREEZE_SEEN[0], last + SPY_FREEZE_SEEN[1],
+                      self.current().but(state=SPY_FROZEN, slots=self._slots_frozen(clock, cut=False)))
+
+    def _stop_recording(self, clock):
+        """STOP while recording: freeze in clock, in-flight writes may or may not land."""
+        self.freeze_clock = None
+        self.state = SPY_FROZEN
+        for writes in self.memory.values():
+            for write in writes:
+                payload = write[2]
+                if payload[0] == "word":
+                    continue
+                record = payload[1]
+                if payload[0] == "row":
+                    first, last = record.start + SPY_IN_BEAT, record.start + SPY_IN_BEAT + SPY_BEATS - 1
+                else:
+                    first, last = record.start + FIRST_BEAT, record.start + LAST_BEAT
+                # A frame still in flight is not recorded; which of its rows are written is not specified
+                if first - SPY_WRITE_SLACK <= clock <= last + SPY_WRITE_SLACK:
+                    write[1] = True
+        for key in list(self.memory):
+            self.memory[key] = [w for w in self.memory[key]
+                                if w[1] or w[2][0] == "word" or w[0] < clock]
+        return self._slots_frozen(clock, cut=True)
+
+    # Commands
+
+    def command(self, setup, done, bits):
+        """SPY_CMD write; returns PSLVERR."""
+        if bits == 0:
+            return 0
+        if bits & (bits - 1):
+            return 1
+        # ARM and PLAY are refused while a playback runs, although the state field reads idle or
+        # frozen then, because nothing is recorded during playback
+        states = {(s.state, s.playing) for s in self.snapshots(setup, done)}
+        accepted = set()
+        for state, playing in states:
+            if bits in (SPY_ARM, SPY_PLAY_CMD):
+                accepted.add(state in (SPY_IDLE, SPY_FROZEN) and not playing)
+            else:
+                accepted.add(state in (SPY_ARMED, SPY_TRIGGERED) or playing)
+        if len(accepted) != 1:
+            raise Ambiguous(f"SPY_CMD write in clock {setup} meets a spy state change whose clock is not specified")
+        if not accepted.pop():
+            return 1
+
+        act = done + 1
+        lo, hi = done + SPY_CMD_SEEN[0], done + SPY_CMD_SEEN[1]
+        if bits == SPY_ARM:
+            self.arm_clock = act
+            self.tags_at_arm = list(self.tags)
+            self.taken_since_arm = [False] * SPY_SLOTS
+            self.state = SPY_ARMED
+            self.remaining = None
+            self.next_slot = 0
+            self.trigger_slot = self.trigger_xnum = 0
+            self.show(lo, hi, self.current().but(state=SPY_ARMED, trigger_slot=0, trigger_xnum=0, slots=None))
+        elif bits == SPY_PLAY_CMD:
+            self.playing = True
+            self.play_wait = (act, (self.play >> 16) & 0xFFF)
+            first = self.play & 7
+            count = ((self.play >> 4) & 7) + 1
+            self.play_queue = [(first + j) % SPY_SLOTS for j in range(count)]
+            self.play_stop_after = None
+            self.show(lo, hi, self.current().but(playing=True))
+        elif self.state in (SPY_ARMED, SPY_TRIGGERED):
+            slots = self._stop_recording(act)
+            self.show(lo, hi, self.current().but(state=SPY_FROZEN, slots=slots))
+        elif self.play_wait is not None:
+            self.cancelled = (act, self.play_wait[1])
+            self.play_wait = None
+            self.play_queue = []
+            self.playing = False
+            self.show(lo, hi, self.current().but(playing=False))
+        else:
+            # Playback ends after the crossing committed last
+            self.play_stop_after = act
+            if self.play_end_pending is not None:
+                self._end_play(self.play_end_pending)
+                self.play_end_pending = None
+        return 0
+
+    # Playback
+
+    def playback(self, start, xnum, words, receivers):
+        """Drive the ring in place of the lanes for the crossing issued in clock start."""
+        if self.cancelled is not None and self.cancelled[1] == xnum and start <= self.cancelled[0] + 2:
+            raise Ambiguous(f"STOP acting in clock {self.cancelled[0]} meets the start crossing issued "
+                            f"in clock {start}")
+        if self.play_wait is not None:
+            act, wanted = self.play_wait
+            if xnum != wanted:
+                return
+            if start <= act + 2:
+                raise Ambiguous(f"PLAY acting in clock {act} meets its start crossing issued in clock {start}")
+            self.play_wait = None
+            if (receivers.busy_until > start).any():
+                raise Ambiguous(f"a live lane frame runs into the first played crossing in clock {start}")
+            if words[start - SPY_BEATS : start + SPY_BEATS * (len(self.play_queue) + 1)].any():
+                raise Ambiguous(f"live lanes send around the playback that starts in clock {start}")
+        if not self.play_queue:
+            return
+
+        # Commit each played crossing in phase 5 of its slot: a STOP that
+        # completes by then keeps it from being replayed
+        commit = start + SPY_PLAY_COMMIT
+        stops = [c for c in self.stop_writes if commit - SPY_BEATS < c <= commit]
+        if stops or (self.play_stop_after is not None and self.play_stop_after <= commit + 1):
+            self.play_queue = []
+            if stops and stops[0] >= start:
+                self.play_end_pending = start - SPY_BEATS
+            else:
+                self._end_play(start - SPY_BEATS)
+            return
+        slot = self.play_queue.pop(0)
+        for k in range(SPY_BEATS):
+            row = self.row_value("in", SPY_BEATS * slot + k, start)
+            words[start + k] = [(row >> (48 * lane)) & 0xFFFFFFFFFFFF for lane in range(LANES)]
+        self.played.append((start, slot, self._row_source(slot, start)))
+        if not self.play_queue:
+            self._end_play(start)
+
+    def _end_play(self, last_start):
+        self.playing = False
+        self.show(last_start + SPY_PLAY_END[0], last_start + SPY_PLAY_END[1], self.current().but(playing=False))
+
+    def _row_source(self, slot, clock):
+        """The recorded crossing whose input the slot holds, when no APB write changed it."""
+        source = None
+        for k in range(SPY_BEATS):
+            for write_clock, uncertain, payload in self.memory.get(("in", SPY_BEATS * slot + k), []):
+                if write_clock >= clock:
+                    continue
+                source = payload[1] if payload[0] == "row" else "changed"
+        return source
+
+    # Memory
+
+    def word_values(self, kind, row, word, clock, frame_word=None):
+        """Possible values of a memory word for a read in clock, as (value, defined bits)."""
+        options = [(0, 0)]
+        for write_clock, uncertain, payload in self.memory.get((kind, row), []):
+            if write_clock >= clock:
+                continue
+            if payload[0] == "word":
+                _, target, data, mask = payload
+                if target != word:
+                    continue
+                changed = [((value & ~mask) | (data & mask), defined | mask) for value, defined in options]
+            elif payload[0] == "row":
+                changed = [((payload[2] >> (32 * word)) & 0xFFFFFFFF, 0xFFFFFFFF)] * len(options)
+            else:
+                changed = [(frame_word(payload[1].index, payload[2], word), 0xFFFFFFFF)] * len(options)
+            options = list(dict.fromkeys(options + changed if uncertain else changed))
+        return options
+
+    def row_value(self, kind, row, clock):
+        value = 0
+        for word in range(SPY_IN_WORDS):
+            options = self.word_values(kind, row, word, clock)
+            if len(options) != 1 or options[0][1] != 0xFFFFFFFF:
+                raise Ambiguous(f"playback in clock {clock} reads input row {row}, word {word}, "
+                                "whose content is not certain")
+            value |= options[0][0] << (32 * word)
+        return value
+
+    def write_word(self, done, kind, row, word, data, mask):
+        self._write(kind, row, done, ("word", word, data & mask, mask))
+
+
 class Config:
     """Datapath view of one copy of the shadow registers."""
 
@@ -220,6 +612,8 @@ class Model:
         self.configs = [Config(SHADOW_RESET)]
         self.responses = []
         self.deferred = []
+        self.spy_deferred = []
+        self.spies = []
         self.checks = {}
         self.cnt_clears_all = []
         self.beyond_end = self.streams.clocks
@@ -243,7 +637,11 @@ class Model:
         self.snapshot_at = None
         self.active = 0
         self.shadow = dict(SHADOW_RESET)
-        self.spy = {0x0A00: 0, 0x0A0C: 0}
+        self.spy = Spy(clock)
+        self.spy.stop_writes = sorted(
+            setup + 1 for setup, kind, addr, data, strb in self.streams.apb
+            if kind == "W" and (addr & 0xFFFC) == SPY_CMD and data & SPY_STOP and strb & 1)
+        self.spies.append(self.spy)
         self.ctrl_due = {}
         self.status_changes = [(clock, None, 0)]
         self.marker_errors = []
@@ -288,7 +686,33 @@ class Model:
         crossing = Crossing(index, clock, self.xnum, self.active)
         self.crossings.append(crossing)
         self.frame_starts.append(clock)
+        spy = self.spy
+        if spy.playing:
+            spy.playback(clock, self.xnum, self.streams.words, self.receivers)
         self.receivers.receive(index, clock, self.xnum)
+        if spy.state in (SPY_ARMED, SPY_TRIGGERED):
+            spy.record(index, clock, self.xnum, *self._spy_input(index))
+
+    def _spy_input(self, index):
+        """Aligned beats of a crossing as spy rows, and whether any lane is flagged."""
+        receivers = self.receivers
+        entered = receivers.entered[index]
+        frames = receivers.frames[index]
+        rows = []
+        for k in range(SPY_BEATS):
+            row = 0
+            for lane in np.flatnonzero(entered):
+                row |= int(frames[lane, k]) << (48 * int(lane))
+            rows.append(row)
+        flagged = bool(receivers.missing[index].any() or receivers.mismatch[index].any())
+        if entered.any():
+            lane_rows = frames[entered]
+            crc = sfj_events.lane_crc_zlib(lane_rows[:, :11])
+            trailer = lane_rows[:, 11]
+            wrong = ((trailer >> np.uint64(40)) & np.uint64(0xFF)) != 0x5A
+            wrong |= (trailer & np.uint64(0xFFFFFFFF)) != crc
+            flagged |= bool(wrong.any())
+        return rows, flagged
 
     def _read_orbit_len(self, clock):
         for done in self.orbit_len_writes:
@@ -375,11 +799,11 @@ class Model:
         previous = None
         for transfer in streams.apb:
             setup = transfer[0]
-            if previous is not None and setup < previous + 2:
+            if previous is not None and setup <= previous:
                 raise ValueError(f"APB transfer in clock {setup} starts before the previous one has completed")
             transfers[setup] = transfer
-            previous = setup
-        completions = {setup + 1 for setup in transfers}
+            previous = setup + 1 + self._wait_states(transfer)
+        completions = {setup + 1 + w for setup, t in transfers.items() for w in range(self._wait_states(t) + 1)}
 
         in_reset = True
         self._reset_state(0)
@@ -398,6 +822,7 @@ class Model:
                 self.reset_end = clock
                 self.status_changes = [(clock, None, 0)]
 
+            self.spy.tick(clock)
             if self.mode == "locked":
                 self._advance(clock)
             bits = self.ctrl_due.pop(clock, 0)
@@ -429,16 +854,51 @@ class Model:
     def _respond(self, clock, data, error, note=None):
         self.responses.append([clock, data, error, note])
 
+    @staticmethod
+    def _wait_states(transfer):
+        return SPY_WAIT_STATES if classify(transfer[2] & 0xFFFC) == "spy memory" else 0
+
+    def _spy_memory(self, setup, kind, addr, data, strb):
+        # An accepted access takes two wait states and a refused one none
+        done = setup + 1 + SPY_WAIT_STATES
+        if self.spy.busy_at(setup, done, "spy memory access"):
+            self._respond(setup + 1, 0 if kind == "R" else None, 1)
+            return
+        place = spy_memory_place(addr)
+        if kind == "R":
+            self._respond(done, None, 0)
+            self.spy_deferred.append((len(self.responses) - 1, setup, self.spy, place))
+        else:
+            self.spy.write_word(done, *place, data, strobe_mask(strb))
+            self._respond(done, None, 0)
+
+    def _spy_command(self, setup, data, strb):
+        done = setup + 1
+        bits = data & strobe_mask(strb)
+        if bits & ~7:
+            raise Ambiguous(f"SPY_CMD write in clock {setup} sets bits above 2, whose effect is not specified")
+        if bits and self.mode == "locked":
+            # The model acts on a command in its setup clock, so keep crossing issues clear of it
+            issue = setup + (12 - self.phase) % 12
+            idle = self.spy.state in (SPY_IDLE, SPY_FROZEN) and not self.spy.playing
+            if bits == SPY_ARM and idle and self.phase != 8:
+                raise Ambiguous(f"ARM with its setup in phase {self.phase}: only phase 8 keeps it clear of "
+                                "the aligned header and the next crossing")
+            if bits == SPY_STOP and self.spy.state in (SPY_ARMED, SPY_TRIGGERED) and issue - setup < 4:
+                raise Ambiguous(f"STOP with its setup in phase {self.phase} meets the next crossing")
+        self._respond(done, None, self.spy.command(setup, done, bits))
+
     def _apb(self, transfer):
         setup, kind, addr, data, strb = transfer
         addr &= 0xFFFC
         done = setup + 1
         role = classify(addr)
+        if role == "spy memory":
+            self._spy_memory(setup, kind, addr, data, strb)
+            return
         if kind == "R":
             if role is None:
                 self._respond(done, 0, 1)
-            elif role == "spy memory":
-                raise Ambiguous(f"spy memory read in clock {setup} is not modelled")
             elif role == "counter":
                 self._respond(done, None, 0)
                 self.deferred.append((len(self.responses) - 1, setup, addr))
@@ -451,10 +911,9 @@ class Model:
         if role is None or role in ("ro", "counter"):
             self._respond(done, None, 1)
             return
-        if role == "spy memory":
-            raise Ambiguous(f"spy memory write in clock {setup} is not modelled")
-        if addr == 0x0A04:
-            raise Ambiguous(f"SPY_CMD write in clock {setup} is not modelled")
+        if addr == SPY_CMD:
+            self._spy_command(setup, data, strb)
+            return
         bytes_mask = strobe_mask(strb)
         if addr == 0x0004:
             bits = data & bytes_mask & 0xF
@@ -479,16 +938,31 @@ class Model:
                 mask = SHADOW[addr][0]
                 self.shadow[addr] = ((self.shadow[addr] & ~bytes_mask) | (data & bytes_mask)) & mask
                 self._respond(done, None, 0)
+        elif self.spy.busy_at(setup, done, "SPY_CTRL or SPY_PLAY write"):
+            self._respond(done, None, 1)
+        elif addr == SPY_CTRL:
+            self.spy.ctrl = ((self.spy.ctrl & ~bytes_mask) | (data & bytes_mask)) & SPY_CTRL_MASK
+            self._respond(done, None, 0)
         else:
-            mask = SPY_CTRL_MASK if addr == 0x0A00 else SPY_PLAY_MASK
-            self.spy[addr] = ((self.spy[addr] & ~bytes_mask) | (data & bytes_mask)) & mask
+            self.spy.play = ((self.spy.play & ~bytes_mask) | (data & bytes_mask)) & SPY_PLAY_MASK
             self._respond(done, None, 0)
 
     def _read(self, clock, addr):
         if addr == 0x0000:
             return ID_VALUE, None
-        if addr in (0x0004, 0x0A04, 0x0A08) or 0x0A10 <= addr <= 0x0A2C:
+        if addr in (0x0004, SPY_CMD):
             return 0, None
+        if addr == SPY_STATUS:
+            values = [v for s in self.spy.snapshots(clock) for v in s.status_values()]
+            return values, "SPY_STATUS: valid slots while recording, or a spy change whose clock is not specified"
+        if SPY_TAG_FIRST <= addr < SPY_TAG_FIRST + 4 * SPY_SLOTS:
+            values = []
+            for snapshot in self.spy.snapshots(clock):
+                tags = snapshot.tag_values((addr - SPY_TAG_FIRST) // 4)
+                if tags is None:
+                    raise Ambiguous(f"SPY_TAG read in clock {clock} while the ring records")
+                values += tags
+            return values, "SPY_TAG: a slot whose content at a STOP or an ARM is not specified"
         if addr == 0x0008:
             return self.status_at(clock), None
         if addr == 0x000C:
@@ -508,7 +982,9 @@ class Model:
             return values, "MARKER_ERRORS: the clock in which a misplaced marker is counted is not specified"
         if addr in SHADOW:
             return self.shadow[addr], None
-        return self.spy[addr], None
+        if addr == SPY_CTRL:
+            return self.spy.ctrl, None
+        return self.spy.play, None
 
     def _orbit_count(self, clock):
         if self.mode == "unlocked":
@@ -753,6 +1229,42 @@ class Model:
             self.responses[position][1] = values
             self.responses[position][3] = "lane counter: the clock in which a lane flag is counted is not specified"
 
+    # Deferred spy memory reads and the playback round trip
+
+    def resolve_spy(self):
+        position_of = {c.index: n for n, c in enumerate(self.live)}
+
+        def frame_word(index, beat, word):
+            if index not in position_of:
+                raise Ambiguous("a spy memory read returns the frame of a crossing that is not in the file")
+            value = int(self.out[position_of[index], beat, word // 2])
+            return (value >> (32 * (word % 2))) & 0xFFFFFFFF
+
+        for position, setup, spy, (kind, row, word) in self.spy_deferred:
+            values = []
+            for value, defined in spy.word_values(kind, row, word, setup, frame_word):
+                values += [value & defined, value | (~defined & 0xFFFFFFFF)]
+            self.responses[position][1] = values
+            self.responses[position][3] = "spy memory: bytes not written since reset, or a row in flight at a STOP"
+
+        # A played slot that holds a recorded crossing must give that crossing's frame again
+        by_start = {c.start: c for c in self.live}
+        checked = 0
+        for spy in self.spies:
+            for start, slot, source in spy.played:
+                played = by_start.get(start)
+                if not isinstance(source, SpyRecord) or played is None or source.index not in position_of:
+                    continue
+                recorded = self.crossings[source.index]
+                if recorded.xnum != played.xnum or recorded.config != played.config:
+                    continue
+                if not np.array_equal(self.out[position_of[source.index]], self.out[position_of[played.index]]):
+                    raise AssertionError(f"playback: the crossing issued in clock {start} from slot {slot} does not "
+                                         f"repeat the frame recorded in clock {recorded.start}")
+                checked += 1
+        if checked:
+            self.checks["played frames equal to their recorded frames"] = checked
+
     # Independent checks
 
     def check_windows(self):
@@ -832,6 +1344,7 @@ class Model:
         self.run_datapath()
         self.log(f"model: datapath done, {len(self.live)} frames ({time.time() - started:.1f} s)")
         self.resolve_counters()
+        self.resolve_spy()
         return self
 
 
