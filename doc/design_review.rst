@@ -1,0 +1,131 @@
+Design review
+=============
+
+Before design work the architecture plan was checked against concrete
+cases, worked step by step: ordinary operation, limits, errors and mode
+changes, and the timing budget. Every fault below was shown with a failing
+case, and the plan and :doc:`interface` carry each fix. The last column
+names the test or run that covers the case. Tests are those of
+:doc:`verification`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - A lone tower of 1023 at row 20, column 12, all else zero, seed
+       threshold 10. Every 5x5 window within two towers holds it, so the
+       sums form a plateau. Its first position (18,10) fails the seed and
+       (20,12) loses to the equal earlier (19,12), so no jet is found at any
+       size. A 3x3 jet in a 9x9 window is lost the same way.
+     - high
+     - The local maximum compares the key {window sum, central ET} under the
+       asymmetric raster order. Candidate spacing and the bound of 12 per
+       row group still hold.
+     - ``lone_tower``, ``compact_jet``, ``plateau``, ``review_lone_tower``
+   * - ``RESYNC`` in slot 4 of crossing 100 stops the tokens in mid-crossing.
+       Groups 5 to 9 never reach the window sums and the list never
+       completes. A marker 8 clocks later starts crossing 0, whose frame
+       overlaps that of crossing 100 by 4 beats, and a swap tied to the
+       truncated crossing keeps the busy flag set for ever.
+     - high
+     - Resync acts at the end of a crossing. Markers are ignored until the
+       pipeline has drained, a receiver drops a frame in progress at relock,
+       a pending swap waits for the relocking marker, and the busy window
+       has a fixed length.
+     - ``resync`` (every phase, with and without a pending swap),
+       ``review_resync``
+   * - One instance misses the header of its halo copy of column 15 and
+       zeroes it, while its neighbour receives it intact. The neighbour
+       reports a jet at 15, and the first instance, whose neighbour sums
+       dropped, reports one at 18. The same deposit is reported twice and
+       neither jet is flagged.
+     - medium
+     - A jet is suspect when any column of its reach (x-h-2 to x+h+2) was
+       zeroed or had a bad CRC. Exactly-once reporting is specified for
+       identical halo data only.
+     - Two-instance test with a halo lane zeroed or failing its CRC in one
+       instance (not yet built). ``lane_errors`` covers the reach in one
+       instance.
+   * - A bad CRC on lane 14 whose data arrived as zero. The true jet at
+       column 12 loses to column 11, whose window (9 to 13) misses lane 14,
+       so a clean-looking jet replaces a suspect one.
+     - medium
+     - The same reach rule applies to bad-CRC columns. Bad-channel towers
+       stay flagged by window, because their data is still used.
+     - ``review_badcrc_reach``, ``lane_errors``
+   * - The aligned header leaves the receivers one clock before the token
+       of group 0. A spy slot keyed on the token puts crossing n's header in
+       crossing n-1's slot, and playback then starts without a header and
+       zeroes its first crossing.
+     - medium
+     - Input spy rows follow the aligned frame (header in row 0), and
+       playback drives the header in the aligned header's clock.
+     - ``spy_roundtrip`` (capture, then playback with idle lanes)
+   * - The sort key {valid, ET, η, φ} is 26 bits. Two compare-exchange levels
+       per clock need about 2.4 ns against a 2.083 ns period, and a one-clock
+       merge loop at 26 bits is marginal.
+     - high
+     - The in-group key is {valid, ET, inverted slot} (19 bits), the merge
+       compares {valid, ET} (15 bits) and the older entry wins ties. One
+       bitonic level per clock. The latency was recomputed, with beat 0 at
+       37 clocks after the nominal trailer.
+     - ``make synth`` (the sort unit at 480 MHz at the slow corner),
+       ``full_occupancy``
+   * - A 5x5 window with sum 85 whose exact pileup is 45.000509 gives an
+       exact subtracted ET of 39.9995 but 40.0003 in fixed point. With an ET
+       bin edge at 40 the two select different coefficients and differ by 8
+       LSB.
+     - high
+     - The ET bin is selected from the raw window sum, which is exact on
+       both sides. The fixed-point path is specified bit for bit.
+     - ``accuracy`` (bin edges on integer sums where the subtracted ET
+       straddles an integer)
+   * - After the window and local-maximum stages, group j rides in slot j+1
+       or j+2. A unit that takes the group from the slot gives a row 1 jet
+       η bin 2 and treats groups 8 and 9 as flush slots.
+     - low
+     - The token carries a group field, rewritten by the look-ahead stages.
+     - Assertions on the group field at each unit, ``eta_edge``
+       (calibration of rows 0 to 3 and 36 to 39)
+   * - A spy trigger with count 8. The output of the last counted crossing
+       lands about 3 crossings after its input, and recording the next
+       crossings overwrites the first 3 slots, so only 5 complete crossings
+       remain.
+     - medium
+     - Input writes stop after the counted crossings, output writes go on
+       until the last frame has landed, and uncounted crossings write no
+       output.
+     - ``spy_trigger_xnum``, ``spy_trigger_err`` (count 8)
+   * - With pileup, a jet at the η edge is never found. Near an edge the
+       clipped window is always contained in the next one inward, so with
+       any pileup the inner position, even without a seed, always has the
+       larger sum.
+     - high
+     - Only neighbours that pass the seed compete in the local maximum.
+     - ``eta_edge``, ``review_eta_edge``
+   * - One misplaced orbit marker restarts the crossing counter when the
+       counter restarts only at markers. Every lane then carries a crossing
+       number that no longer matches and is zeroed until the next orbit.
+     - high
+     - The crossing counter wraps by itself at ``ORBIT_LEN``. While locked,
+       a marker that is not in phase 0 of crossing 0 is counted and
+       otherwise ignored.
+     - ``marker_errors``, ``orbit_wrap``
+   * - Adjacent instances swap their configuration at different orbit
+       markers, so for up to an orbit they use different thresholds, and a
+       jet on the shared columns can be lost or reported twice.
+     - medium
+     - A swap happens only at a marker while ``swap_enable`` is high, and
+       one source drives ``swap_enable`` of every instance.
+     - ``swap_enable``, and the two-instance test once it exists
+   * - A stuck tower whose word reads ``8'hA5`` in the marker byte holds a
+       searching receiver on a false header, and the real header that
+       follows is taken as data.
+     - medium
+     - A receiver enters a frame only on the header marker together with
+       the expected crossing number, in phases 0 to 6.
+     - ``stuck_tower``

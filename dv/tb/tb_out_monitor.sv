@@ -1,0 +1,615 @@
+// Output and register monitor
+`timescale 1ns / 1ps
+module tb_out_monitor
+  import tb_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 orbit_marker,
+    input logic [OUT_W-1:0]     m_out_data,
+    input logic                 m_out_valid,
+    input logic                 m_out_first,
+    input logic                 psel,
+    input logic                 penable,
+    input logic                 pwrite,
+    input logic [15:0]          paddr,
+    input logic [31:0]          pwdata,
+    input logic [3:0]           pstrb,
+    input logic                 pready,
+    input logic [31:0]          prdata,
+    input logic                 pslverr,
+    output int unsigned         frames_matched,
+    output int unsigned         responses_matched,
+    output bit                  frame_missed,
+    output bit                  response_missed
+);
+
+  localparam int PRINT_LIMIT = 40;
+  localparam int HISTORY = 64;
+
+  // Expected records
+  int unsigned expect_frame_clock[$];
+  bit [BEATS*OUT_W-1:0] expect_frame_data[$];
+  int unsigned expect_response_clock[$];
+  bit [31:0] expect_response_data[$];
+  bit [31:0] expect_response_mask[$];
+  bit expect_response_error[$];
+  int unsigned records_total = 0;
+  int unsigned records_consumed = 0;
+
+  // Reception
+  int unsigned clock = 0;
+  bit seen_reset_release = 0;
+  bit reset_applied = 0;
+  bit in_frame = 0;
+  int unsigned frame_start;
+  int beat_count;
+  bit [OUT_W-1:0] frame_beats[BEATS];
+  bit frame_listed;
+  bit [BEATS*OUT_W-1:0] frame_expected;
+  int received_file = 0;
+
+  // Results
+  int unsigned errors = 0;
+  int unsigned frames_cut = 0;
+  int unsigned unknown_clocks = 0;
+  int latency_min = 1 << 30;
+  int latency_max = -1;
+  int unsigned latency_count = 0;
+
+  // Timing frame of the block, tracked from the pins
+  bit locked = 0;
+  bit draining = 0;
+  int unsigned drain_last;
+  int phase;
+  int crossing;
+  int orbit_len = ORBIT_LEN_RESET;
+  int orbit_lengths[$] = '{ORBIT_LEN_RESET};
+  int unsigned resync_clock;
+  bit resync_requested = 0;
+  bit rst_previous = 1;
+  bit reset_recorded = 0;
+  int unsigned reset_start;
+  int unsigned issue_clock[$];
+  int issue_crossing[$];
+  bit issue_after_lock[$];
+  int unsigned history_clock[$];
+  int history_crossing[$];
+  bit numbering_break = 1;
+  int last_frame_crossing;
+  bit have_last_frame = 0;
+
+  // Cover points of the responses
+  int unsigned cover_back_to_back = 0;
+  int unsigned cover_wrap = 0;
+  int unsigned cover_relock = 0;
+  int unsigned cover_slave_error = 0;
+  int unsigned cover_wait_states = 0;
+  int unsigned cover_first_clock_access = 0;
+  int unsigned last_frame_clock = 0;
+  int unsigned reset_end_clock = 0;
+  bit ever_locked = 0;
+
+  // APB observation
+  bit apb_in_transfer = 0;
+  int unsigned apb_setup_clock;
+  bit [15:0] apb_setup_addr;
+  bit [31:0] orbit_len_reg = ORBIT_LEN_RESET;
+
+  initial begin
+    frames_matched = 0;
+    responses_matched = 0;
+    frame_missed = 0;
+    response_missed = 0;
+  end
+
+  task automatic fail(input string message);
+    errors++;
+    if (errors <= PRINT_LIMIT)
+      $display("ERROR: tb: clock %0d: %s", clock, message);
+    else if (errors == PRINT_LIMIT + 1)
+      $display("ERROR: tb: further errors are counted but not printed");
+  endtask
+
+  // Expected file
+
+  function automatic bit [31:0] hex_mask(input string text, output bit ok);
+    bit [31:0] mask = '0;
+    byte character;
+    ok = text.len() == 8;
+    for (int index = 0; index < text.len() && index < 8; index++) begin
+      character = text.getc(index);
+      if (character != "x" && character != "X")
+        mask[31-4*index-:4] = 4'hF;
+      if (!(character inside {["0":"9"], ["a":"f"], ["A":"F"], "x", "X"}))
+        ok = 0;
+    end
+    return mask;
+  endfunction
+
+  function automatic bit [31:0] hex_value(input string text);
+    bit [31:0] value = '0;
+    byte character;
+    for (int index = 0; index < text.len() && index < 8; index++) begin
+      character = text.getc(index);
+      value = value << 4;
+      if (character >= "0" && character <= "9")
+        value[3:0] = character - "0";
+      else if (character >= "a" && character <= "f")
+        value[3:0] = character - "a" + 10;
+      else if (character >= "A" && character <= "F")
+        value[3:0] = character - "A" + 10;
+    end
+    return value;
+  endfunction
+
+  task automatic load_expected(input string path);
+    int file;
+    int number;
+    int count;
+    string line;
+    string keyword;
+    string data_text;
+    int unsigned record_clock;
+    int error_flag;
+    bit [OUT_W-1:0] beat[BEATS];
+    bit [BEATS*OUT_W-1:0] packed_beats;
+    bit ok;
+
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      fail($sformatf("cannot open expected file %s", path));
+      return;
+    end
+    number = 0;
+    while ($fgets(line, file) > 0) begin
+      number++;
+      keyword = "";
+      count = $sscanf(line, "%s", keyword);
+      if (number == 1) begin
+        if (line.substr(0, 11) != "sfj-expect 1")
+          fail($sformatf("%s:1: first line is not 'sfj-expect 1'", path));
+        continue;
+      end
+      if (count < 1 || keyword.getc(0) == "#")
+        continue;
+      if (keyword == "F") begin
+        count = $sscanf(line, "F %d %h %h %h %h %h %h %h %h %h %h %h %h", record_clock,
+                        beat[0], beat[1], beat[2], beat[3], beat[4], beat[5],
+                        beat[6], beat[7], beat[8], beat[9], beat[10], beat[11]);
+        if (count != 13) begin
+          fail($sformatf("%s:%0d: unparsed frame record", path, number));
+          continue;
+        end
+        for (int index = 0; index < BEATS; index++)
+          packed_beats[OUT_W*index+:OUT_W] = beat[index];
+        expect_frame_clock.push_back(record_clock);
+        expect_frame_data.push_back(packed_beats);
+      end else if (keyword == "R") begin
+        count = $sscanf(line, "R %d %s %d", record_clock, data_text, error_flag);
+        expect_response_mask.push_back(hex_mask(data_text, ok));
+        if (count != 3 || !ok || error_flag > 1) begin
+          fail($sformatf("%s:%0d: unparsed response record", path, number));
+          void'(expect_response_mask.pop_back());
+          continue;
+        end
+        expect_response_clock.push_back(record_clock);
+        expect_response_data.push_back(hex_value(data_text));
+        expect_response_error.push_back(error_flag[0]);
+      end else begin
+        fail($sformatf("%s:%0d: unknown record '%s'", path, number, keyword));
+      end
+    end
+    $fclose(file);
+    records_total = expect_frame_clock.size() + expect_response_clock.size();
+    $display("tb: %s: %0d frames and %0d register responses expected", path,
+             expect_frame_clock.size(), expect_response_clock.size());
+  endtask
+
+  task automatic open_received(input string path);
+    received_file = $fopen(path, "w");
+    if (received_file == 0)
+      fail($sformatf("cannot write received frames to %s", path));
+    else
+      $fdisplay(received_file, "sfj-expect 1\n# frames received by tb_top");
+  endtask
+
+  // Timing frame
+
+  task automatic issue(input int unsigned at_clock, input int number, input bit after_lock);
+    issue_clock.push_back(at_clock);
+    issue_crossing.push_back(number);
+    issue_after_lock.push_back(after_lock);
+    history_clock.push_back(at_clock);
+    history_crossing.push_back(number);
+    if (history_clock.size() > HISTORY) begin
+      void'(history_clock.pop_front());
+      void'(history_crossing.pop_front());
+    end
+  endtask
+
+  task automatic track_timing();
+    if (!rst_n) begin
+      if (rst_previous) begin
+        reset_start = clock;
+        reset_recorded = 1;
+        // Crossings whose frame would start after the reset edge are dropped
+        while (issue_clock.size() != 0 && issue_clock[$] + 48 > clock) begin
+          void'(issue_clock.pop_back());
+          void'(issue_crossing.pop_back());
+          void'(issue_after_lock.pop_back());
+        end
+      end
+      locked = 0;
+      draining = 0;
+      resync_requested = 0;
+      orbit_len = ORBIT_LEN_RESET;
+      orbit_len_reg = ORBIT_LEN_RESET;
+      return;
+    end
+
+    // The counter reads ORBIT_LEN at the lock and at each wrap
+    if (locked) begin
+      phase++;
+      if (phase == BEATS) begin
+        phase = 0;
+        crossing++;
+        if (crossing >= orbit_len) begin
+          crossing = 0;
+          orbit_len = orbit_len_reg;
+        end
+        issue(clock, crossing, 0);
+      end
+      if (resync_requested && resync_clock == clock) begin
+        locked = 0;
+        draining = 1;
+        drain_last = clock - phase + 59;
+      end
+    end else if (orbit_marker && !(draining && clock <= drain_last)) begin
+      if (ever_locked)
+        cover_relock++;
+      ever_locked = 1;
+      locked = 1;
+      draining = 0;
+      phase = 0;
+      crossing = 0;
+      orbit_len = orbit_len_reg;
+      issue(clock, 0, 1);
+    end
+    resync_requested = resync_requested && resync_clock > clock;
+  endtask
+
+  // Register transfers
+
+  function automatic bit spy_memory(input bit [15:0] address);
+    if (address >= ADDR_SPY_OUT_FIRST)
+      return address < ADDR_SPY_OUT_END;
+    return address >= ADDR_SPY_FIRST && address[7:2] < SPY_IN_WORDS;
+  endfunction
+
+  task automatic track_apb();
+    bit [31:0] merged;
+    bit [31:0] seen;
+    int unsigned waits;
+    string kind;
+
+    if (psel && !penable && rst_n) begin
+      if (reset_recorded && clock == reset_end_clock)
+        cover_first_clock_access++;
+      apb_in_transfer = 1;
+      apb_setup_clock = clock;
+      apb_setup_addr = paddr;
+    end
+    if (!(psel && penable && pready === 1'b1 && rst_n))
+      return;
+
+    // Completion in this clock
+    kind = pwrite ? "write" : "read";
+    waits = apb_in_transfer ? clock - apb_setup_clock - 1 : 0;
+    if (!apb_in_transfer)
+      fail("PREADY completed a transfer that had no setup phase");
+    else if (apb_setup_addr < ADDR_SPY_FIRST && waits != 0)
+      fail($sformatf("register %04h answered with %0d wait states", apb_setup_addr, waits));
+    else if (spy_memory(apb_setup_addr) && !pslverr && waits != SPY_WAIT_STATES)
+      fail($sformatf("spy memory %04h answered with %0d wait states", apb_setup_addr, waits));
+    else if (spy_memory(apb_setup_addr) && pslverr && waits != 0)
+      fail($sformatf("refused spy memory %04h answered with %0d wait states", apb_setup_addr, waits));
+    apb_in_transfer = 0;
+    if (waits != 0)
+      cover_wait_states++;
+    if (pslverr)
+      cover_slave_error++;
+
+    while (expect_response_clock.size() != 0 && expect_response_clock[0] < clock) begin
+      fail($sformatf("listed register response in clock %0d did not come", expect_response_clock[0]));
+      response_missed = 1;
+      drop_response();
+    end
+    if (expect_response_clock.size() == 0 || expect_response_clock[0] != clock) begin
+      fail($sformatf("register %s of %04h completed, but no response is listed for this clock",
+                     kind, paddr));
+    end else begin
+      seen = pwrite ? 32'd0 : prdata;
+      if ((seen & expect_response_mask[0]) != (expect_response_data[0] & expect_response_mask[0])
+          || pslverr !== expect_response_error[0])
+        fail($sformatf("register %s of %04h: expected data %08h (mask %08h) error %0d, seen %08h error %0d",
+                       kind, paddr, expect_response_data[0],
+                       expect_response_mask[0], expect_response_error[0], seen, pslverr));
+      else begin
+        responses_matched++;
+        response_missed = 0;
+      end
+      drop_response();
+    end
+
+    // Writes that change the timing frame
+    if (pwrite && !pslverr) begin
+      if (paddr[15:2] == ADDR_CTRL[15:2] && pstrb[0] && pwdata[CTRL_RESYNC] && locked) begin
+        resync_requested = 1;
+        resync_clock = clock + 1;
+      end
+      if (paddr[15:2] == ADDR_ORBIT_LEN[15:2]) begin
+        merged = orbit_len_reg;
+        for (int lane = 0; lane < 4; lane++)
+          if (pstrb[lane])
+            merged[8*lane+:8] = pwdata[8*lane+:8];
+        if (merged[11:0] != 0) begin
+          orbit_len_reg = {20'd0, merged[11:0]};
+          orbit_lengths.push_back(merged[11:0]);
+        end
+      end
+    end
+  endtask
+
+  task automatic drop_response();
+    void'(expect_response_clock.pop_front());
+    void'(expect_response_data.pop_front());
+    void'(expect_response_mask.pop_front());
+    void'(expect_response_error.pop_front());
+    records_consumed++;
+  endtask
+
+  // Output frames
+
+  task automatic check_format(input int unsigned start);
+    bit [31:0] crc = 32'hFFFF_FFFF;
+    bit [63:0] word;
+    crc_fill();
+    for (int beat = 0; beat <= 10; beat++)
+      for (int lane = 0; lane < 4; lane++)
+        crc = crc_word64(crc, frame_beats[beat][64*lane+:64]);
+    crc = ~crc;
+    if (frame_beats[11][31:0] != crc)
+      fail($sformatf("frame at %0d: CRC field %08h, CRC of beats 0 to 10 is %08h",
+                     start, frame_beats[11][31:0], crc));
+    if (frame_beats[11][255:32] != 0 || frame_beats[8] != 0 || frame_beats[9] != 0
+        || frame_beats[10] != 0)
+      fail($sformatf("frame at %0d: beats 8 to 10 or unused bits of beat 11 are not zero", start));
+    if (frame_beats[0][63:12] != 0 || frame_beats[0][127:92] != 0
+        || frame_beats[0][191:156] != 0 || frame_beats[0][255:220] != 0)
+      fail($sformatf("frame at %0d: unused bits of beat 0 are not zero", start));
+    for (int size = 0; size < 3; size++) begin
+      word = frame_beats[1][64*size+:64];
+      if (word[31:21] != 0)
+        fail($sformatf("frame at %0d: unused bits of the size %0d sum are not zero", start, size));
+      if (frame_beats[3+2*size][255:128] != 0)
+        fail($sformatf("frame at %0d: lanes 2 and 3 of beat %0d are not zero", start, 3 + 2 * size));
+    end
+    if (frame_beats[1][255:192] != 0)
+      fail($sformatf("frame at %0d: lane 3 of beat 1 is not zero", start));
+    for (int beat = 2; beat <= 7; beat++)
+      for (int entry = 0; entry < 8; entry++)
+        if (frame_beats[beat][32*entry+28+:4] != 0)
+          fail($sformatf("frame at %0d: jet word %0d of beat %0d has bits 31:28 set", start, entry, beat));
+  endtask
+
+  task automatic start_frame();
+    int number;
+    int latency;
+    in_frame = 1;
+    frame_start = clock;
+    beat_count = 0;
+    frame_listed = 0;
+
+    while (expect_frame_clock.size() != 0 && expect_frame_clock[0] < clock) begin
+      fail($sformatf("listed frame at %0d did not come", expect_frame_clock[0]));
+      frame_missed = 1;
+      drop_frame();
+    end
+    if (expect_frame_clock.size() != 0 && expect_frame_clock[0] == clock) begin
+      frame_listed = 1;
+      frame_expected = expect_frame_data[0];
+      drop_frame();
+    end
+
+    // Latency and numbering against the issued crossings
+    number = m_out_data[11:0];
+    while (issue_clock.size() != 0 && issue_clock[0] + 48 < clock) begin
+      fail($sformatf("crossing %0d issued in clock %0d was lost (no frame in clock %0d)",
+                     issue_crossing[0], issue_clock[0], issue_clock[0] + 48));
+      void'(issue_clock.pop_front());
+      void'(issue_crossing.pop_front());
+      void'(issue_after_lock.pop_front());
+    end
+    if (issue_clock.size() != 0 && issue_clock[0] + 48 == clock) begin
+      if (issue_crossing[0] != number)
+        fail($sformatf("frame carries crossing %0d, crossing %0d was issued in clock %0d",
+                       number, issue_crossing[0], issue_clock[0]));
+      latency = clock - (issue_clock[0] + 11);
+      numbering_break = issue_after_lock[0];
+      void'(issue_clock.pop_front());
+      void'(issue_crossing.pop_front());
+      void'(issue_after_lock.pop_front());
+    end else begin
+      latency = -1;
+      for (int index = history_clock.size() - 1; index >= 0; index--)
+        if (history_crossing[index] == number && history_clock[index] < clock) begin
+          latency = clock - (history_clock[index] + 11);
+          break;
+        end
+      fail($sformatf("frame of crossing %0d has latency %0d, the specification gives %0d",
+                     number, latency, LATENCY));
+      latency = -1;
+    end
+    if (latency >= 0) begin
+      latency_count++;
+      if (latency < latency_min) latency_min = latency;
+      if (latency > latency_max) latency_max = latency;
+    end
+
+    // Numbering between frames
+    if (have_last_frame && !numbering_break && number != last_frame_crossing + 1
+        && !(number == 0 && last_frame_crossing + 1 inside {orbit_lengths}))
+      fail($sformatf("frame carries crossing %0d after crossing %0d", number, last_frame_crossing));
+    if (have_last_frame && clock == last_frame_clock + BEATS)
+      cover_back_to_back++;
+    if (have_last_frame && number == 0 && last_frame_crossing != 0 && !numbering_break)
+      cover_wrap++;
+    last_frame_clock = clock;
+    have_last_frame = 1;
+    numbering_break = 0;
+    last_frame_crossing = number;
+  endtask
+
+  task automatic drop_frame();
+    void'(expect_frame_clock.pop_front());
+    void'(expect_frame_data.pop_front());
+    records_consumed++;
+  endtask
+
+  task automatic end_frame(input bit at_end);
+    bit cut_by_reset;
+    string line;
+    cut_by_reset = reset_recorded && reset_start >= frame_start && reset_start < frame_start + BEATS;
+    if (beat_count < BEATS) begin
+      if (!(cut_by_reset && beat_count == reset_start - frame_start + 1) && !at_end)
+        fail($sformatf("frame at %0d ended after %0d beats", frame_start, beat_count));
+      else if (at_end)
+        $display("tb: frame at %0d cut after %0d beats by the end of the events", frame_start,
+                 beat_count);
+      else
+        $display("tb: frame at %0d cut after %0d beats by reset", frame_start, beat_count);
+      frames_cut++;
+    end else begin
+      check_format(frame_start);
+      if (received_file != 0) begin
+        line = $sformatf("F %0d", frame_start);
+        for (int beat = 0; beat < BEATS; beat++)
+          line = {line, $sformatf(" %064h", frame_beats[beat])};
+        $fdisplay(received_file, "%s", line);
+      end
+    end
+    if (!frame_listed) begin
+      if (beat_count == BEATS)
+        fail($sformatf("frame at %0d is not listed", frame_start));
+    end else begin
+      for (int beat = 0; beat < beat_count; beat++)
+        if (frame_beats[beat] != frame_expected[OUT_W*beat+:OUT_W]) begin
+          fail($sformatf("frame at %0d beat %0d differs\n  expected %064h\n  seen     %064h",
+                         frame_start, beat, frame_expected[OUT_W*beat+:OUT_W], frame_beats[beat]));
+          frame_listed = 0;
+        end
+      if (frame_listed) begin
+        frames_matched++;
+        frame_missed = 0;
+      end
+    end
+    in_frame = 0;
+  endtask
+
+  task automatic track_output();
+    if (in_frame && m_out_valid === 1'b1 && m_out_first !== 1'b1) begin
+      frame_beats[beat_count] = m_out_data;
+      beat_count++;
+      if (beat_count == BEATS)
+        end_frame(0);
+      return;
+    end
+    if (in_frame)
+      end_frame(0);
+    if (m_out_valid === 1'b1 && m_out_first === 1'b1) begin
+      start_frame();
+      frame_beats[0] = m_out_data;
+      beat_count = 1;
+    end else if (m_out_valid === 1'b1) begin
+      fail("m_out_valid is high outside a frame without m_out_first");
+    end else if (m_out_first === 1'b1) begin
+      fail("m_out_first is high while m_out_valid is low");
+    end else if (seen_reset_release && m_out_data !== '0) begin
+      fail("m_out_data is not zero while m_out_valid is low");
+    end
+  endtask
+
+  always @(posedge clk) begin
+    bit [31:0] prdata_known;
+
+    // Check for unknown outputs once the reset has ended. Read data that the
+    // expected file leaves open may be unknown, as unwritten spy memory is.
+    if (rst_n)
+      seen_reset_release = 1;
+    prdata_known = '1;
+    if (psel && penable && pready === 1'b1 && expect_response_clock.size() != 0
+        && expect_response_clock[0] == clock)
+      prdata_known = expect_response_mask[0];
+    if (seen_reset_release && $isunknown({m_out_data, m_out_valid, m_out_first, pready,
+                                          prdata & prdata_known, pslverr})) begin
+      unknown_clocks++;
+      if (unknown_clocks <= 5)
+        fail($sformatf("X or Z on an output: valid %b first %b pready %b pslverr %b", m_out_valid,
+                       m_out_first, pready, pslverr));
+    end
+
+    track_timing();
+    if (rst_n && !rst_previous)
+      reset_end_clock = clock;
+    rst_previous = rst_n;
+
+    // Outputs carry the start state until a reset edge has passed
+    if (reset_applied)
+      track_output();
+    if (!rst_n)
+      reset_applied = 1;
+    track_apb();
+
+    // Report crossings and records whose clock has passed
+    while (issue_clock.size() != 0 && issue_clock[0] + 48 <= clock) begin
+      fail($sformatf("crossing %0d issued in clock %0d was lost (no frame in clock %0d)",
+                     issue_crossing[0], issue_clock[0], issue_clock[0] + 48));
+      void'(issue_clock.pop_front());
+      void'(issue_crossing.pop_front());
+      void'(issue_after_lock.pop_front());
+    end
+    while (expect_frame_clock.size() != 0 && expect_frame_clock[0] < clock && !in_frame) begin
+      fail($sformatf("listed frame at %0d did not come", expect_frame_clock[0]));
+      frame_missed = 1;
+      drop_frame();
+    end
+    while (expect_response_clock.size() != 0 && expect_response_clock[0] < clock) begin
+      fail($sformatf("listed register response in clock %0d did not come", expect_response_clock[0]));
+      response_missed = 1;
+      drop_response();
+    end
+    clock++;
+  end
+
+  // Close the run after the last clock was sampled
+  task automatic finish();
+    if (unknown_clocks > 5)
+      fail($sformatf("X or Z on an output in %0d clocks in all", unknown_clocks));
+    if (in_frame)
+      end_frame(1);
+    while (expect_frame_clock.size() != 0) begin
+      fail($sformatf("listed frame at %0d did not come", expect_frame_clock[0]));
+      frame_missed = 1;
+      drop_frame();
+    end
+    while (expect_response_clock.size() != 0) begin
+      fail($sformatf("listed register response in clock %0d did not come", expect_response_clock[0]));
+      response_missed = 1;
+      drop_response();
+    end
+    if (received_file != 0)
+      $fclose(received_file);
+  endtask
+
+endmodule

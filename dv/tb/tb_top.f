@@ -1,0 +1,8 @@
++incdir+rtl
+dv/tb/tb_pkg.sv
+dv/tb/tb_lane_bfm.sv
+dv/tb/tb_ttc_driver.sv
+dv/tb/tb_apb_bfm.sv
+dv/tb/tb_out_monitor.sv
+dv/tb/tb_watchdog.sv
+dv/tb/tb_top.sv
