@@ -82,7 +82,33 @@ P+50, so the latency is 37 clocks. The stage depths are the defines
 rx also presents the raw aligned stream on its spy port: beat k of crossing
 n (header k = 0, data 1 to 10, trailer 11) at P+9+k. The per-crossing lane
 error flags leave rx with ``m_flags_valid`` high for one clock at P+21,
-with the crossing number.
+with the crossing number. During playback the register block drives beat k
+of the replayed crossing on ``m_play_data`` with ``m_play_valid`` high in
+P+8+k, and the receivers take it in place of every deskewed lane word.
+
+Timing control to receivers
+---------------------------
+
+Besides the token, the TTC gives the receivers the phase, the expected
+crossing number, a search enable and a flush, all describing the lane word
+that the receivers' entry register holds in that clock (the pin word of the
+clock before).
+
+=============== ================================================================
+Signal          Behaviour
+=============== ================================================================
+``m_rx_phase``  Counts 0 to 11 while locked and through the drain after a resync;
+                rests at 0 while the block waits for a locking marker
+``m_rx_xnum``   The crossing number of that slot; rests at 0 with the phase
+``m_rx_search`` High in every clock of an issued crossing's slot and in the clock
+                of a locking marker
+``m_rx_flush``  High in the clock of a locking marker only
+=============== ================================================================
+
+The drain after a resync lasts until P+59 of the last issued crossing, so
+the phase runs on while its lane frames and its output are still in flight.
+The receivers predict their phase decodes one clock ahead, which is why the
+phase must rest at 0 before a lock.
 
 Unit interfaces
 ---------------
