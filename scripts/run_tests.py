@@ -60,6 +60,10 @@ class Test:
         self.scenario = options.get("scenario")
         self.crossings = options.get("crossings")
         self.timeout = int(options.get("timeout", DEFAULT_TIMEOUT))
+        self.generator = options.get("generator", "single")
+        self.check = options.get("check")
+        if self.generator not in ("single", "chip") or self.check not in (None, "chip"):
+            sys.exit(f"test '{name}': unknown generator or check")
         self.line_number = line_number
 
 
@@ -83,7 +87,8 @@ def parse_tests(path):
                 if word.startswith("+"):
                     plusargs.append(word)
                 elif "=" in word and word.split("=", 1)[0] in (
-                    "simulators", "random_start", "scenario", "crossings", "timeout"
+                    "simulators", "random_start", "scenario", "crossings", "timeout",
+                    "generator", "check"
                 ):
                     key, value = word.split("=", 1)
                     options[key] = value
@@ -219,12 +224,30 @@ def run_one(test, simulator, binary, out_dir):
         return "FAIL", f"exit code {code}" + (f", {problem}" if problem else ""), elapsed
     if problem:
         return "FAIL", problem, elapsed
+
+    # Check the two instances against the global plane
+    if test.check == "chip":
+        command = [sys.executable, "dv/model/check_chip.py", os.path.join(run_dir, "global.npz"),
+                   os.path.join(run_dir, "received_a.txt"), os.path.join(run_dir, "received_b.txt")]
+        check_log_path = os.path.join(test_dir, f"{simulator}.check.log")
+        code, timed_out = run_command(command, check_log_path, test.timeout)
+        if timed_out or code != 0:
+            return "FAIL", f"two-instance check failed, see {check_log_path}", elapsed
     return "PASS", "", elapsed
 
 
 def run_model(test, out_dir):
     """Write the event and expected files of a scenario."""
     test_dir = os.path.join(out_dir, test.name)
+    if test.generator == "chip":
+        command = [sys.executable, "dv/model/gen_chip.py", "--scenario", test.scenario,
+                   "--seed", str(test.seed), "--out-dir", test_dir, "--model"]
+        if test.crossings:
+            command += ["--crossings", test.crossings]
+        code, timed_out = run_command(command, os.path.join(test_dir, "scenario.log"), test.timeout)
+        if timed_out or code != 0:
+            return f"scenario failed, see {test_dir}/scenario.log"
+        return None
     events = os.path.join(test_dir, "events.txt")
     command = [sys.executable, "dv/model/gen_scenario.py", "--scenario", test.scenario,
                "--seed", str(test.seed), "--out", events]

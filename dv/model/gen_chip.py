@@ -1,0 +1,449 @@
+#!/usr/bin/env python3
+"""sandflat-jf two-instance scenario generator
+
+Usage: gen_chip.py --scenario NAME [--seed N] [--crossings K] --out-dir DIR [--model]
+
+Instance A takes global columns 0 to 27 and instance B global columns 16 to
+43 as their sector columns 0 to 27. The generator writes events_a.txt,
+events_b.txt and global.npz into DIR, and with --model also runs the
+reference model on each event file into expected_a.txt and expected_b.txt.
+
+Scenarios and their named seeds:
+
+  chip_clean         31  jets everywhere, across the A/B core boundary and in
+                         the shared halos, saturated and bad towers (K, default 40)
+  chip_halo_missing  32  one instance misses the header of its copy of a
+                         shared column, the other sees it intact
+  chip_halo_badcrc   33  one instance sees a bad CRC on its copy of a shared
+                         column, up to three columns beyond a jet's window
+  chip_swap          34  a configuration requested in both instances, held by
+                         swap_enable at one marker and swapped at the next
+"""
+
+import argparse
+import copy
+import os
+import subprocess
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import check_chip  # noqa: E402
+import gen_scenario  # noqa: E402
+import sfj_events  # noqa: E402
+from gen_scenario import COEF, CTRL, ET_EDGE, LATENCY, NOISE_THR, ORBIT_LEN, PU_CAP, SEED_THR, STATUS, SWAP_REQ  # noqa: E402
+from sfj_events import LANES, ROWS  # noqa: E402
+
+GLOBAL_COLS = check_chip.GLOBAL_COLS
+INSTANCE_FIRST = check_chip.INSTANCE_FIRST
+SHARED_LANES = (range(22, 28), range(0, 6))
+ID = 0x0000
+SEEDS = {"chip_clean": 31, "chip_halo_missing": 32, "chip_halo_badcrc": 33, "chip_swap": 34}
+CLEAN_LIMIT = 12
+ERROR_LIMIT = 9
+DRAW_TRIES = 200
+
+
+def reset_config():
+    return {"noise": 0, "pu_cap": 0, "seed": np.full(3, 10, np.int64),
+            "edges": np.full((3, 7), 0x1FFFF, np.int64), "coef": np.full(240, 0x400, np.int64),
+            "mask": np.zeros((ROWS, GLOBAL_COLS), bool)}
+
+
+class Chip:
+    """One global event over 44 columns, split into the event files of A and B."""
+
+    def __init__(self, name, seed, slots):
+        self.name = name
+        self.seed = seed
+        self.timing = gen_scenario.Scenario(name, seed, slots)
+        self.rng = self.timing.rng
+        self.plane = np.zeros((slots, ROWS, GLOBAL_COLS), np.int64)
+        self.skew = self.rng.integers(0, 7, (2, LANES))
+        self.faults = [[] for _ in range(slots)]
+        self.shadow = reset_config()
+        self.active = [reset_config() for _ in range(slots)]
+        self.issued = np.zeros(slots, bool)
+
+    @property
+    def slots(self):
+        return self.timing.slots
+
+    def clock(self, slot, phase=0):
+        return self.timing.clock(slot, phase)
+
+    def note(self, slot, text):
+        self.timing.note(slot, text)
+
+    def lock(self, slot, orbit_len=3564):
+        self.timing.mark(slot)
+        self.timing.number(slot, orbit_len)
+        self.issued[slot:] = True
+
+    # Register writes, kept in a shadow copy for the check
+    def write(self, clock, addr, data):
+        if addr == NOISE_THR:
+            self.shadow["noise"] = data
+        elif addr == PU_CAP:
+            self.shadow["pu_cap"] = data
+        elif 0x48 <= addr < 0x54:
+            self.shadow["seed"][(addr - 0x48) // 4] = data
+        elif 0x100 <= addr < 0x160 and (addr - 0x100) % 32 < 28:
+            self.shadow["edges"][(addr - 0x100) // 32, (addr - 0x100) % 32 // 4] = data
+        elif 0x400 <= addr < 0x7C0:
+            self.shadow["coef"][(addr - 0x400) // 4] = data
+        elif addr not in (CTRL, ORBIT_LEN):
+            raise ValueError(f"{self.name}: the check does not follow register {addr:04x}")
+        return self.timing.write(clock, addr, data)
+
+    def writes(self, clock, pairs):
+        for addr, data in pairs:
+            clock = self.write(self.timing.free(clock), addr, data)
+        return clock
+
+    def swap(self, slot):
+        """The shadow copy is active from this slot's crossing on."""
+        for k in range(slot, self.slots):
+            self.active[k] = copy.deepcopy(self.shadow)
+
+    # Physics
+    def occupancy(self, slot, words):
+        jets = check_chip.reference(words, self.active[slot])
+        return check_chip.per_instance_counts(jets).max(), len(jets)
+
+    def place(self, slot, draw, limit, text=None):
+        """Draw crossings until every instance has at most limit candidates of a size."""
+        for _ in range(DRAW_TRIES):
+            words = draw()
+            most, total = self.occupancy(slot, words)
+            if most <= limit and total > 0:
+                self.plane[slot] = words
+                if text:
+                    self.note(slot, text)
+                return
+        raise ValueError(f"{self.name}: slot {slot}: no draw kept the occupancy at {limit} or below")
+
+    def fault(self, slot, instance, lane, kind):
+        self.faults[slot].append((instance, lane, kind))
+        self.note(slot, f"instance {'AB'[instance]} lane {lane} (global column "
+                        f"{INSTANCE_FIRST[instance] + lane}): {kind}")
+
+    # Output
+    def instance_events(self, instance):
+        events = copy.deepcopy(self.timing.events)
+        first = INSTANCE_FIRST[instance]
+        events.towers[:] = np.transpose(self.plane[:, :, first : first + LANES], (0, 2, 1))
+        events.skew[:] = self.skew[instance]
+        for slot, faults in enumerate(self.faults):
+            for owner, lane, kind in faults:
+                if owner != instance:
+                    continue
+                if kind == "hdrm":
+                    events.hdrm[slot, lane] = 0x00
+                elif kind == "hdrx":
+                    events.hdrx[slot, lane] = (events.slots[slot].xnum + 1) & 0xFFF
+                elif kind == "off":
+                    events.off[slot, lane] = True
+                elif kind == "crcbad":
+                    events.crcbad[slot, lane] = True
+        events.comments = [f"generated by gen_chip.py --scenario {self.name} --seed {self.seed}",
+                           f"instance {'AB'[instance]}: global columns {first} to {first + LANES - 1}"]
+        return events
+
+    def global_arrays(self):
+        lane_flags = {kind: np.zeros((2, self.slots, LANES), bool) for kind in ("missing", "mismatch", "badcrc")}
+        for slot, faults in enumerate(self.faults):
+            for instance, lane, kind in faults:
+                name = {"hdrm": "missing", "off": "missing", "hdrx": "mismatch", "crcbad": "badcrc"}[kind]
+                lane_flags[name][instance, slot, lane] = True
+        return dict(
+            scenario=np.array(self.name), base=np.array(self.timing.events.base),
+            towers=self.plane.astype(np.uint16),
+            xnum=np.array([s.xnum for s in self.timing.events.slots], np.int64),
+            issued=self.issued,
+            noise=np.array([c["noise"] for c in self.active]), pu_cap=np.array([c["pu_cap"] for c in self.active]),
+            seed=np.array([c["seed"] for c in self.active]), edges=np.array([c["edges"] for c in self.active]),
+            coef=np.array([c["coef"] for c in self.active]), mask=np.array([c["mask"] for c in self.active]),
+            **lane_flags)
+
+
+# Physics helpers on rows by global columns
+
+def empty():
+    return np.zeros((ROWS, GLOBAL_COLS), np.int64)
+
+
+def gaussian(et, row, col, energy, sigma):
+    rows = np.arange(ROWS)[:, None]
+    cols = np.arange(GLOBAL_COLS)[None, :]
+    shape = np.exp(-((rows - row) ** 2 + (cols - col) ** 2) / (2 * sigma * sigma))
+    et += np.rint(energy * shape / shape.sum()).astype(np.int64)
+
+
+def compact(et, row, col, centre, ring):
+    for dr in (-1, 0, 1):
+        for dc in (-1, 0, 1):
+            r, c = row + dr, col + dc
+            if 0 <= r < ROWS and 0 <= c < GLOBAL_COLS:
+                et[r, c] += ring
+    et[row, col] += centre - ring
+
+
+def random_plane(rng, near=None, jets=(3, 8)):
+    """Pileup and a few deposits, half of them around the shared columns or a given column."""
+    et = rng.poisson(0.3, (ROWS, GLOBAL_COLS)).astype(np.int64)
+    for _ in range(rng.integers(*jets)):
+        if rng.random() < 0.6:
+            centre = 21.5 if near is None else near
+            col = float(np.clip(centre + rng.uniform(-6, 6), 0, GLOBAL_COLS - 1))
+        else:
+            col = rng.uniform(0, GLOBAL_COLS - 1)
+        row = rng.uniform(0, ROWS - 1)
+        kind = rng.random()
+        if kind < 0.55:
+            gaussian(et, row, col, rng.uniform(30, 1500), rng.uniform(0.5, 1.6))
+        elif kind < 0.75:
+            compact(et, int(round(row)), int(round(col)), int(rng.integers(30, 1024)), int(rng.integers(0, 200)))
+        elif kind < 0.85:
+            et[int(round(row)), int(round(col))] = 1023
+        else:
+            r, c = int(round(row)), int(round(col))
+            et[r : r + int(rng.integers(1, 3)), c : c + int(rng.integers(1, 3))] = int(rng.integers(20, 400))
+    return gen_scenario.pack(et, rng, bad_rate=0.001)
+
+
+def directed_clean():
+    """Hand-placed crossings on the A/B boundary and in the halos."""
+    cases = []
+    for col in (21, 22):
+        et = empty()
+        compact(et, 20, col, 300, 90)
+        cases.append((et, f"compact jet at (20,{col}) beside the A/B boundary"))
+    et = empty()
+    et[20, 21:23] = 500
+    cases.append((et, "plateau of two towers on columns 21 and 22, one candidate at 21 in A"))
+    et = empty()
+    et[10:12, 21:23] = 300
+    et[30:32, 15:17] = 300
+    cases.append((et, "2x2 plateaus across the boundary and on A's column 15/16"))
+    et = empty()
+    for row, col in ((20, 18), (5, 25), (33, 16), (12, 27)):
+        et[row, col] = 1023
+    cases.append((et, "saturated lone towers on shared columns 16, 18, 25 and 27"))
+    et = empty()
+    compact(et, 20, 20, 400, 100)
+    compact(et, 20, 23, 400, 100)
+    cases.append((et, "jets on columns 20 and 23, three apart across the boundary"))
+    et = empty()
+    compact(et, 0, 21, 300, 80)
+    compact(et, 39, 22, 300, 80)
+    cases.append((et, "jets at the eta edges on the boundary"))
+    et = empty()
+    compact(et, 1, 22, 300, 80)
+    compact(et, 38, 21, 300, 80)
+    cases.append((et, "jets one row inside the eta edges on the boundary"))
+    et = empty()
+    for row, col in ((10, 4), (25, 5), (10, 39), (25, 38)):
+        compact(et, row, col, 500, 100)
+    compact(et, 17, 7, 200, 40)
+    compact(et, 17, 36, 200, 40)
+    cases.append((et, "jets in the unshared halos beside jets on core columns 7 and 36"))
+    et = empty()
+    compact(et, 20, 21, 300, 90)
+    compact(et, 30, 24, 300, 90)
+    cases.append((et, "jets at 21 and 24 with a bad tower at (22,23) in both windows"))
+    bad = (22, 23)
+    cases_words = [gen_scenario.pack(et) for et, _ in cases]
+    cases_words[-1][bad] |= 1 << 10
+    gaussian_cases = []
+    rng = np.random.default_rng(SEEDS["chip_clean"])
+    for row, col in ((14.3, 21.5), (26.0, 22.4), (8.6, 16.2), (31.2, 27.3)):
+        et = rng.poisson(0.3, (ROWS, GLOBAL_COLS)).astype(np.int64)
+        gaussian(et, row, col, 700, 1.1)
+        gaussian_cases.append((gen_scenario.pack(et), f"Gaussian jet at ({row},{col})"))
+    return [(words, text) for words, (_, text) in zip(cases_words, cases)] + gaussian_cases
+
+
+# Scenarios
+
+def common_reads(chip, lock):
+    chip.timing.read(chip.clock(0, 1), ID)
+    chip.timing.read(chip.clock(lock, 5), STATUS)
+    chip.timing.read(chip.timing.free(chip.clock(chip.slots - 2, 3)), LATENCY)
+
+
+def scenario_chip_clean(name, seed, crossings):
+    cases = directed_clean()
+    count = crossings or 40
+    lock = 2
+    chip = Chip(name, seed, lock + len(cases) + count + 2)
+    chip.lock(lock)
+    common_reads(chip, lock)
+    for k, (words, text) in enumerate(cases):
+        most, _ = chip.occupancy(lock + k, words)
+        if most > CLEAN_LIMIT:
+            raise ValueError(f"{name}: directed case '{text}' has {most} candidates in one instance")
+        chip.plane[lock + k] = words
+        chip.note(lock + k, text)
+    for k in range(lock + len(cases), lock + len(cases) + count):
+        chip.place(k, lambda: random_plane(chip.rng), CLEAN_LIMIT)
+    return chip
+
+
+def scenario_chip_halo_missing(name, seed, crossings):
+    count = crossings or 36
+    lock = 2
+    directed = [
+        (1, 4, "hdrm", (20, 20.6, 900, 1.2), "B misses its copy of column 20 under a jet at 20.6"),
+        (0, 23, "hdrm", (20, 22.4, 900, 1.2), "A misses its copy of column 23 under a jet at 22.4"),
+        (1, 5, "off", (15, 21.0, 600, 0.8), "B gets no frame on its copy of column 21, jet at 21"),
+        (0, 22, "hdrx", (25, 22.0, 600, 0.8), "A gets a wrong crossing on its copy of column 22, jet at 22"),
+        (1, 0, "hdrm", (10, 18.0, 800, 1.0), "B misses its copy of column 16, jet at 18"),
+        (0, 27, "hdrm", (30, 25.0, 800, 1.0), "A misses its copy of column 27, jet at 25"),
+    ]
+    chip = Chip(name, seed, lock + len(directed) + count + 2)
+    chip.lock(lock)
+    common_reads(chip, lock)
+    rng = chip.rng
+    slot = lock
+    for instance, lane, kind, (row, col, energy, sigma), text in directed:
+        et = rng.poisson(0.3, (ROWS, GLOBAL_COLS)).astype(np.int64)
+        gaussian(et, row, col, energy, sigma)
+        chip.plane[slot] = gen_scenario.pack(et)
+        chip.note(slot, text)
+        chip.fault(slot, instance, lane, kind)
+        slot += 1
+    for k in range(slot, slot + count):
+        if (k - slot) % 6 == 5:
+            chip.place(k, lambda: random_plane(rng), ERROR_LIMIT, "no fault, for comparison")
+            continue
+        instance = (k - slot) % 2
+        lane = int(rng.choice(list(SHARED_LANES[instance])))
+        kind = str(rng.choice(["hdrm", "hdrm", "off", "hdrx"]))
+        near = INSTANCE_FIRST[instance] + lane
+        chip.place(k, lambda: random_plane(rng, near=near), ERROR_LIMIT)
+        chip.fault(k, instance, lane, kind)
+    return chip
+
+
+def scenario_chip_halo_badcrc(name, seed, crossings):
+    count = crossings or 30
+    lock = 2
+    directed = []
+    # A jet at 19 in A and at 24 in B, the bad column 4 to 7 columns away
+    for distance in (4, 5, 6, 7):
+        directed.append((0, 19 + distance, (20, 19), f"A sees a bad CRC on column {19 + distance}, jet at 19"))
+        directed.append((1, 24 - distance - 16, (20, 24), f"B sees a bad CRC on column {24 - distance}, jet at 24"))
+    chip = Chip(name, seed, lock + len(directed) + count + 2)
+    chip.lock(lock)
+    common_reads(chip, lock)
+    rng = chip.rng
+    slot = lock
+    for instance, lane, (row, col), text in directed:
+        et = empty()
+        compact(et, row, col, 300, 90)
+        chip.plane[slot] = gen_scenario.pack(et)
+        chip.note(slot, text)
+        chip.fault(slot, instance, lane, "crcbad")
+        slot += 1
+    for k in range(slot, slot + count):
+        instance = (k - slot) % 2
+        lane = int(rng.choice(list(SHARED_LANES[instance])))
+        near = INSTANCE_FIRST[instance] + lane
+        chip.place(k, lambda: random_plane(rng, near=near), ERROR_LIMIT)
+        chip.fault(k, instance, lane, "crcbad")
+    return chip
+
+
+def scenario_chip_swap(name, seed, crossings):
+    orbit = 20
+    lock = 2
+    chip = Chip(name, seed, lock + 3 * orbit + 3)
+    rng = chip.rng
+    chip.write(chip.clock(0, 0), ORBIT_LEN, orbit)
+    chip.lock(lock, orbit)
+    chip.timing.read(chip.clock(lock, 5), STATUS)
+    held = lock + orbit
+    swapped = lock + 2 * orbit
+    chip.timing.mark(held)
+    chip.timing.mark(swapped)
+    chip.timing.mark(swapped + orbit)
+
+    # New configuration in both shadows, requested before the held marker
+    pairs = [(NOISE_THR, 2), (PU_CAP, 0)]
+    pairs += [(SEED_THR(s), int(v)) for s, v in enumerate((14, 18, 24))]
+    for s in range(3):
+        pairs += [(ET_EDGE(s, 0), 150 + 50 * s), (ET_EDGE(s, 1), 700 + 100 * s)]
+    for s in range(3):
+        for eta in (range(0, 10, 2) if s == 0 else (1, 5, 8)):
+            for et_bin in range(3 if s == 0 else 2):
+                pairs.append((COEF(s, eta, et_bin), int(rng.integers(0x300, 0x500))))
+    clock = chip.writes(chip.clock(0, 4), pairs)
+    request = chip.write(chip.timing.free(clock), CTRL, SWAP_REQ)
+    if request + 2 > chip.clock(held):
+        raise ValueError(f"{name}: the configuration does not fit before slot {held}")
+    chip.swap(swapped)
+    chip.timing.swen(0, 0)
+    chip.timing.swen(swapped - 3, 1)
+    chip.timing.swen(swapped + 3, 0)
+    chip.note(held, "marker with SWAP_REQ pending and swap_enable low: no swap")
+    chip.note(swapped, "marker with swap_enable high: both instances swap")
+    chip.timing.read(chip.clock(held, 5), STATUS)
+    chip.timing.read(chip.clock(swapped, 5), STATUS)
+    chip.timing.read(chip.clock(swapped + 1, 0), SEED_THR(0))
+    chip.timing.read(chip.timing.free(chip.clock(chip.slots - 2, 3)), LATENCY)
+    for k in range(lock, chip.slots):
+        chip.place(k, lambda: random_plane(rng), CLEAN_LIMIT)
+    return chip
+
+
+SCENARIOS = {
+    "chip_clean": scenario_chip_clean,
+    "chip_halo_missing": scenario_chip_halo_missing,
+    "chip_halo_badcrc": scenario_chip_halo_badcrc,
+    "chip_swap": scenario_chip_swap,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser(description="sandflat-jf two-instance scenario generator")
+    parser.add_argument("--scenario", required=True, choices=sorted(SCENARIOS))
+    parser.add_argument("--seed", type=int, help="random seed (default: the scenario's own)")
+    parser.add_argument("--crossings", type=int, help="random crossings where the scenario takes a count")
+    parser.add_argument("--out-dir", required=True)
+    parser.add_argument("--model", action="store_true", help="also write the expected files")
+    args = parser.parse_args()
+
+    seed = SEEDS[args.scenario] if args.seed is None else args.seed
+    print(f"gen_chip: {args.scenario}, seed {seed}", flush=True)
+    chip = SCENARIOS[args.scenario](args.scenario, seed, args.crossings)
+    os.makedirs(args.out_dir, exist_ok=True)
+
+    # Write both event files and the global plane
+    for instance, label in enumerate("ab"):
+        path = os.path.join(args.out_dir, f"events_{label}.txt")
+        sfj_events.write(chip.instance_events(instance), path)
+        print(f"gen_chip: wrote {path}", flush=True)
+    path = os.path.join(args.out_dir, "global.npz")
+    np.savez_compressed(path, **chip.global_arrays())
+    faults = sum(len(f) for f in chip.faults)
+    print(f"gen_chip: wrote {path}: {chip.slots} slots, {int(chip.issued.sum())} issued crossings, "
+          f"{faults} lane faults", flush=True)
+
+    # Expected frames of each instance from the reference model
+    if args.model:
+        model = os.path.join(os.path.dirname(os.path.abspath(__file__)), "sfj_model.py")
+        for label in "ab":
+            events = os.path.join(args.out_dir, f"events_{label}.txt")
+            expect = os.path.join(args.out_dir, f"expected_{label}.txt")
+            print(f"gen_chip: running the model on {events}", flush=True)
+            code = subprocess.call([sys.executable, model, events, expect])
+            if code != 0:
+                print(f"gen_chip: ERROR: the model failed on {events} with status {code}", flush=True)
+                return code
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
