@@ -47,9 +47,8 @@ names the test or run that covers the case. Tests are those of
      - A jet is suspect when any column of its reach (x-h-2 to x+h+2) was
        zeroed or had a bad CRC. Exactly-once reporting is specified for
        identical halo data only.
-     - Two-instance test with a halo lane zeroed or failing its CRC in one
-       instance (not yet built). ``lane_errors`` covers the reach in one
-       instance.
+     - ``chip_halo_missing``, ``chip_halo_badcrc`` (two instances, a halo
+       copy zeroed or failing its CRC in one of them), ``lane_errors``
    * - A bad CRC on lane 14 whose data arrived as zero. The true jet at
        column 12 loses to column 11, whose window (9 to 13) misses lane 14,
        so a clean-looking jet replaces a suspect one.
@@ -74,7 +73,7 @@ names the test or run that covers the case. Tests are those of
        bitonic level per clock. The latency was recomputed, with beat 0 at
        37 clocks after the nominal trailer.
      - ``make synth`` (the sort unit at 480 MHz at the slow corner),
-       ``full_occupancy``
+       ``full_occupancy``, ``unit_sort``
    * - A 5x5 window with sum 85 whose exact pileup is 45.000509 gives an
        exact subtracted ET of 39.9995 but 40.0003 in fixed point. With an ET
        bin edge at 40 the two select different coefficients and differ by 8
@@ -121,7 +120,7 @@ names the test or run that covers the case. Tests are those of
      - medium
      - A swap happens only at a marker while ``swap_enable`` is high, and
        one source drives ``swap_enable`` of every instance.
-     - ``swap_enable``, and the two-instance test once it exists
+     - ``swap_enable``, ``chip_swap``
    * - A stuck tower whose word reads ``8'hA5`` in the marker byte holds a
        searching receiver on a false header, and the real header that
        follows is taken as data.
