@@ -26,10 +26,10 @@ PYTHON ?= python3
 
 include tools/tools.mk
 
-.PHONY: help ci lint test accuracy mutants mutants-draw synth pnr clean
+.PHONY: help ci lint test accuracy formal mutants mutants-draw synth pnr clean
 
 help:
-	@echo "targets: lint test elab mutants synth pnr accuracy mutants-draw clean"
+	@echo "targets: lint test elab mutants formal synth pnr accuracy mutants-draw clean"
 	@echo "CI runs: make lint test elab mutants"
 
 ci: lint test elab mutants
@@ -74,6 +74,13 @@ accuracy:
 		|| { echo "accuracy: run the accuracy test first (make test)"; exit 1; }
 	$(PYTHON) dv/model/accuracy.py $(BUILD)/test/accuracy/events.txt \
 		$(BUILD)/test/accuracy/$(ACCURACY_SIM)/received.txt
+
+# Formal proofs
+# Each proof and each deliberate test bug of the proof list runs in its own
+# folder; an undecided proof or a time-out fails the target.
+formal:
+	$(PYTHON) dv/formal/run_formal.py --proofs dv/formal/proofs.tsv --bugs dv/formal/test_bugs.tsv \
+		--out $(BUILD)/formal --jobs $(JOBS) --timeout 1200
 
 # Mutants
 MUTANT_SIM ?= fourstate

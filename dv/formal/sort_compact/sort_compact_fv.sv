@@ -1,0 +1,140 @@
+// Compactor proof harness
+`include "sfj_defs.vh"
+
+module sort_compact_fv #(
+    parameter int SIZE_CHECKED = 0,
+    parameter int OFFSET = 0,
+    parameter int STRIDE = 5
+) (
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic [                           `SFJ_TOK_W-1:0] s_tok,
+    input logic [           `SFJ_SIZES*`SFJ_GROUP_CORE-1:0] s_cand,
+    input logic [`SFJ_SIZES*`SFJ_GROUP_CORE*`SFJ_SUM_W-1:0] s_sum,
+    input logic [           `SFJ_SIZES*`SFJ_GROUP_CORE-1:0] s_hsat,
+    input logic [           `SFJ_SIZES*`SFJ_GROUP_CORE-1:0] s_hbad
+);
+
+  localparam int SIZES = `SFJ_SIZES;
+  localparam int CORE = `SFJ_GROUP_CORE;
+  localparam int CORE_COLS = `SFJ_CORE_COLS;
+  localparam int SLOTS = `SFJ_SLOTS;
+  localparam int CS_W = `SFJ_CS_W;
+  localparam int SUM_W = `SFJ_SUM_W;
+
+  logic [SIZES*SLOTS*CS_W-1:0] m_slot;
+  logic [      `SFJ_TOK_W-1:0] m_tok;
+
+  // Leave twelve positions of one size free
+  // Positions OFFSET, OFFSET + STRIDE and so on take any candidate bits, and
+  // the other positions and sizes are held at zero. This bounds a group at
+  // 12 candidates without a counting assumption, which the solver cannot
+  // close over all 64 positions.
+  logic [SIZES*CORE-1:0] free_mask;
+
+  always_comb begin
+    free_mask = '0;
+    for (int p = OFFSET; p < OFFSET + 12 * STRIDE; p += STRIDE) free_mask[SIZE_CHECKED*CORE+p] = 1'b1;
+  end
+
+  wire [SIZES*CORE-1:0] cand_in = s_cand & free_mask;
+
+  sfj_sort_compact dut (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .s_tok (s_tok),
+      .s_cand(cand_in),
+      .s_sum (s_sum),
+      .s_hsat(s_hsat),
+      .s_hbad(s_hbad),
+      .m_tok (m_tok),
+      .m_slot(m_slot)
+  );
+
+  // Delay the inputs by the unit latency
+  logic [SIZES*CORE-1:0] cand_q, cand_qq;
+  logic [SIZES*CORE*SUM_W-1:0] sum_q, sum_qq;
+  logic [SIZES*CORE-1:0] hsat_q, hsat_qq, hbad_q, hbad_qq;
+  logic [3:0] group_q, group_qq;
+  logic [1:0] warm = 2'd0;
+
+  always_ff @(posedge clk) begin
+    cand_q   <= rst_n ? cand_in : '0;
+    cand_qq  <= cand_q;
+    sum_q    <= s_sum;
+    sum_qq   <= sum_q;
+    hsat_q   <= s_hsat;
+    hsat_qq  <= hsat_q;
+    hbad_q   <= s_hbad;
+    hbad_qq  <= hbad_q;
+    group_q  <= s_tok[`SFJ_TOK_GROUP];
+    group_qq <= group_q;
+    if (warm != 2'd2) warm <= warm + 2'd1;
+  end
+
+  // Build the expected record of a position
+  function automatic logic [CS_W-1:0] expected_record(input int size, input int position);
+    logic [CS_W-1:0] record;
+    record = '0;
+    record[`SFJ_CS_VALID] = 1'b1;
+    record[`SFJ_CS_SAT] = hsat_qq[size*CORE+position];
+    record[`SFJ_CS_BAD] = hbad_qq[size*CORE+position];
+    record[`SFJ_CS_COL] = 5'(`SFJ_CORE_FIRST + position % CORE_COLS);
+    record[`SFJ_CS_ROW] = 6'(group_qq * 4 + position / CORE_COLS);
+    record[`SFJ_CS_SUM] = sum_qq[(size*CORE+position)*SUM_W+:SUM_W];
+    return record;
+  endfunction
+
+  // Check the size
+  // Valid slots come first, in strictly increasing raster order, and each
+  // holds the record of a candidate position. Every candidate is in some
+  // slot and empty slots are zero. So each candidate appears exactly once.
+  for (genvar s = SIZE_CHECKED; s <= SIZE_CHECKED; s++) begin : g_size
+    wire [CORE-1:0] cand = cand_qq[s*CORE+:CORE];
+    wire [SLOTS*CS_W-1:0] slot = m_slot[s*SLOTS*CS_W+:SLOTS*CS_W];
+    logic [SLOTS*6-1:0] slot_position;
+    logic [SLOTS-1:0] slot_in_group;
+
+    // Find the position that each slot names
+    for (genvar k = 0; k < SLOTS; k++) begin : g_slot
+      wire [CS_W-1:0] record = slot[k*CS_W+:CS_W];
+      wire [5:0] row = record[`SFJ_CS_ROW];
+      wire [4:0] col = record[`SFJ_CS_COL];
+      wire [4:0] core_col = col - 5'(`SFJ_CORE_FIRST);
+      wire [5:0] position = {row[1:0], core_col[3:0]};
+      assign slot_position[k*6+:6] = position;
+      assign slot_in_group[k] = (row[5:2] == group_qq) && (col >= 5'(`SFJ_CORE_FIRST)) &&
+          (col <= 5'(`SFJ_CORE_LAST));
+
+      always_comb begin
+        if (warm == 2'd2) begin
+          if (record[`SFJ_CS_VALID]) begin
+            assert (slot_in_group[k] && cand[position] && (record == expected_record(s, position)));
+          end else begin
+            assert (record == '0);
+          end
+          if (k > 0) begin
+            if (record[`SFJ_CS_VALID]) begin
+              assert (slot[(k-1)*CS_W+`SFJ_CS_VALID]);
+              assert (slot_position[(k-1)*6+:6] < position);
+            end
+          end
+        end
+      end
+    end
+
+    // Find every candidate in a slot
+    for (genvar p = 0; p < CORE; p++) begin : g_position
+      logic found;
+
+      always_comb begin
+        found = 1'b0;
+        for (int k = 0; k < SLOTS; k++) begin
+          found |= slot[k*CS_W+`SFJ_CS_VALID] && (slot_position[k*6+:6] == 6'(p));
+        end
+        if ((warm == 2'd2) && cand[p]) assert (found);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,222 @@
+// Timing control proof harness
+`include "sfj_defs.vh"
+
+module ttc_fv #(
+    parameter int ORBIT_LEN_MAX = 4095
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [`SFJ_XNUM_W-1:0] orbit_len,
+    input logic                   orbit_marker,
+    input logic                   swap_enable,
+    input logic                   s_swap_req,
+    input logic                   s_resync,
+    input logic                   s_lat_clear,
+    input logic                   s_spy_rec,
+    input logic [            2:0] s_spy_slot,
+    input logic                   s_out_first,
+    input logic [`SFJ_XNUM_W-1:0] s_out_data
+);
+
+  localparam int XW = `SFJ_XNUM_W;
+  localparam int TW = `SFJ_TOK_W;
+  localparam int TOKEN_DELAY = 9;
+  localparam logic [1:0] ARMED = 2'd0;
+  localparam logic [1:0] RUN = 2'd1;
+  localparam logic [1:0] DRAIN = 2'd2;
+
+  // Hold the orbit length for the whole run
+  logic [XW-1:0] orbit_len_first;
+  logic first_clock = 1'b1;
+
+  always_ff @(posedge clk) begin
+    first_clock     <= 1'b0;
+    orbit_len_first <= first_clock ? orbit_len : orbit_len_first;
+  end
+
+  always_comb begin
+    assume ((orbit_len != '0) && (orbit_len <= ORBIT_LEN_MAX));
+    if (!first_clock) assume (orbit_len == orbit_len_first);
+  end
+
+  logic [     `SFJ_PHASE_W-1:0] m_rx_phase;
+  logic [               XW-1:0] m_rx_xnum;
+  logic                         m_rx_search;
+  logic                         m_rx_flush;
+  logic [               TW-1:0] m_tok;
+  logic                         m_locked;
+  logic                         m_resyncing;
+  logic                         m_swap_pending;
+  logic                         m_swap_busy;
+  logic [               XW-1:0] m_xnum;
+  logic [     `SFJ_PHASE_W-1:0] m_phase;
+
+  sfj_ttc dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .orbit_marker  (orbit_marker),
+      .swap_enable   (swap_enable),
+      .m_rx_phase    (m_rx_phase),
+      .m_rx_xnum     (m_rx_xnum),
+      .m_rx_search   (m_rx_search),
+      .m_rx_flush    (m_rx_flush),
+      .m_tok         (m_tok),
+      .s_swap_req    (s_swap_req),
+      .s_resync      (s_resync),
+      .s_lat_clear   (s_lat_clear),
+      .s_orbit_len   (orbit_len),
+      .s_spy_rec     (s_spy_rec),
+      .s_spy_slot    (s_spy_slot),
+      .s_out_first   (s_out_first),
+      .s_out_data    (s_out_data),
+      .m_locked      (m_locked),
+      .m_resyncing   (m_resyncing),
+      .m_swap_pending(m_swap_pending),
+      .m_swap_busy   (m_swap_busy),
+      .m_xnum        (m_xnum),
+      .m_phase       (m_phase),
+      .m_orbit_count (),
+      .m_lat_last    (),
+      .m_lat_min     (),
+      .m_lat_max     (),
+      .m_lat_valid   (),
+      .m_marker_error()
+  );
+
+  // Timing frame model in pin time
+  // Every register holds the value of the clock it is read in. mode is the
+  // lock state and age counts clocks since the locking marker up to 2. A
+  // resync in the slot that starts in clock P ignores markers up to P+59, so
+  // the drain ends with the fifth crossing end after the resync.
+  // The swap ages saturate at 63.
+  logic [1:0] mode;
+  logic [1:0] age;
+  logic [3:0] phase;
+  logic [XW-1:0] xnum;
+  logic [2:0] drain_crossings;
+  logic issued_held;
+  logic swap_held;
+  logic resyncing;
+  logic pending;
+  logic fired_last;
+  logic [5:0] since_swap;
+  logic [5:0] since_earlier;
+
+  wire lock = (mode == ARMED) & orbit_marker;
+  wire resync = s_resync & (mode == RUN) & (age == 2'd2);
+  wire home = (mode == RUN) & (phase == 4'd0) & (xnum == '0);
+  wire pending_now = (pending & ~fired_last) | s_swap_req;
+  wire swap = orbit_marker & swap_enable & pending_now & (lock | (home & ~resync));
+  wire [3:0] phase_now = lock ? 4'd0 : phase;
+  wire [XW-1:0] xnum_now = lock ? '0 : xnum;
+  wire crossing_start = lock | ((mode != ARMED) & (phase == 4'd0));
+  wire issued_now = crossing_start ? (lock | (mode == RUN)) : issued_held;
+  wire swap_now = crossing_start ? swap : swap_held;
+  wire locked = (mode == RUN) & (age == 2'd2);
+
+  // Swaps are at least a crossing apart, so the busy window of a clock
+  // belongs to the last swap at least two clocks old.
+  wire [5:0] busy_age = (since_swap >= 6'd2) ? since_swap : since_earlier;
+  wire busy = (busy_age >= 6'd2) && (busy_age <= 6'd49);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mode        <= ARMED;
+      age         <= 2'd0;
+      phase       <= 4'd0;
+      xnum        <= '0;
+      drain_crossings <= 3'd0;
+      issued_held <= 1'b0;
+      swap_held   <= 1'b0;
+      resyncing   <= 1'b0;
+      pending     <= 1'b0;
+      fired_last  <= 1'b0;
+      since_swap  <= 6'h3F;
+      since_earlier <= 6'h3F;
+    end else begin
+      // Advance phase and crossing
+      phase <= (phase_now == 4'd11) ? 4'd0 : phase_now + 4'd1;
+      if (phase_now == 4'd11) xnum <= (xnum_now == orbit_len - 1'b1) ? '0 : xnum_now + 1'b1;
+      else xnum <= xnum_now;
+
+      // Step the lock state
+      case (mode)
+        ARMED: if (orbit_marker) begin
+          mode <= RUN;
+          age  <= 2'd1;
+        end
+        RUN: begin
+          if (age == 2'd1) age <= 2'd2;
+          if (resync) begin
+            mode            <= DRAIN;
+            drain_crossings <= (phase == 4'd11) ? 3'd1 : 3'd0;
+          end
+        end
+        default: begin
+          if (phase == 4'd11) begin
+            drain_crossings <= drain_crossings + 3'd1;
+            if (drain_crossings == 3'd4) mode <= ARMED;
+          end
+        end
+      endcase
+
+      issued_held <= issued_now;
+      swap_held   <= swap_now;
+      resyncing   <= resync | (resyncing & ~((mode == RUN) & (age == 2'd1)));
+      pending     <= pending_now;
+      fired_last  <= swap;
+      if (swap) since_swap <= 6'd1;
+      else if (since_swap != 6'h3F) since_swap <= since_swap + 6'd1;
+      if (swap) since_earlier <= (since_swap != 6'h3F) ? since_swap + 6'd1 : 6'h3F;
+      else if (since_earlier != 6'h3F) since_earlier <= since_earlier + 6'd1;
+    end
+  end
+
+  // Expected tokens
+  // Slot s of a crossing whose phase 0 is at P leaves in P+9+s. The spy
+  // fields come from the register block and are left out of the comparison.
+  logic [TW-1:0] token_line[TOKEN_DELAY];
+  logic [TW-1:0] token_now;
+  logic [TW-1:0] spy_mask;
+
+  always_comb begin
+    token_now = '0;
+    if (issued_now) begin
+      token_now[`SFJ_TOK_VALID]  = 1'b1;
+      token_now[`SFJ_TOK_FIRST]  = phase_now == 4'd0;
+      token_now[`SFJ_TOK_SWAP]   = swap_now;
+      token_now[`SFJ_TOK_GVALID] = phase_now <= 4'd9;
+      token_now[`SFJ_TOK_SLOT]   = phase_now;
+      token_now[`SFJ_TOK_GROUP]  = (phase_now <= 4'd9) ? phase_now : 4'd0;
+      token_now[`SFJ_TOK_XNUM]   = xnum_now;
+    end
+    spy_mask = '1;
+    spy_mask[`SFJ_TOK_SPY_REC] = 1'b0;
+    spy_mask[`SFJ_TOK_SPY_SLOT] = 3'd0;
+  end
+
+  always_ff @(posedge clk) begin
+    token_line[0] <= rst_n ? token_now : '0;
+    for (int i = 1; i < TOKEN_DELAY; i++) token_line[i] <= rst_n ? token_line[i-1] : '0;
+  end
+
+  // Start checking after the first reset
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) started <= 1'b1;
+  end
+
+  always_comb begin
+    if (started) begin
+      assert (m_swap_busy == busy);
+      assert (m_swap_pending == pending);
+      assert (m_locked == locked);
+      assert (m_resyncing == resyncing);
+      assert (m_phase == (locked ? phase : 4'd0));
+      assert (m_xnum == (locked ? xnum : '0));
+      assert ((m_tok & spy_mask) == token_line[TOKEN_DELAY-1]);
+    end
+  end
+
+endmodule
