@@ -41,6 +41,7 @@ module sfj_cal (
   localparam integer ETF_W = `SFJ_JET_ET_W;
   localparam integer HIGH_W = PRODUCT_W - SHIFT;
   localparam integer SLOTS = NS * NSLOT;
+  localparam integer ROUND_W = HIGH_W + 1;
 
   // Active configuration
   reg  [      EDGE_BITS-1:0] edge_reg;
@@ -54,7 +55,7 @@ module sfj_cal (
   reg  [             TW-1:0] tok_reg;
   reg  [   NS*ROW_COEFS-1:0] row_coef;
   reg  [   NS*ROW_COEFS-1:0] row_coef_reg;
-  reg  [    SLOTS*NEDGE-1:0] above_reg;
+  reg  [  SLOTS*ET_BINS-1:0] bin_reg;
   reg  [       SLOTS*UW-1:0] etsub_reg;
   reg  [    SLOTS*TAG_W-1:0] select_tag_reg;
   reg  [    SLOTS*ROW_W-1:0] sum_row_reg;
@@ -66,6 +67,58 @@ module sfj_cal (
   reg  [    SLOTS*TAG_W-1:0] product_tag_reg;
   wire [       SLOTS*JW-1:0] jet_next;
   reg  [       SLOTS*JW-1:0] jet_reg;
+
+  // Compare with a parallel prefix borrow
+  // The synthesis maps a plain comparison to a ripple chain, which leaves
+  // too little of the clock for the input delay.
+  function is_below;
+    input [EW-1:0] first;
+    input [EW-1:0] second;
+    integer distance;
+    integer bit_index;
+    reg [EW-1:0] borrow_generate;
+    reg [EW-1:0] borrow_propagate;
+    begin
+      borrow_generate  = ~first & second;
+      borrow_propagate = ~(first ^ second);
+      for (distance = 1; distance < EW; distance = distance * 2) begin
+        for (bit_index = EW - 1; bit_index >= distance; bit_index = bit_index - 1) begin
+          borrow_generate[bit_index] = borrow_generate[bit_index] |
+              (borrow_propagate[bit_index] & borrow_generate[bit_index-distance]);
+          borrow_propagate[bit_index] = borrow_propagate[bit_index] &
+              borrow_propagate[bit_index-distance];
+        end
+      end
+      is_below = borrow_generate[EW-1];
+    end
+  endfunction
+
+  // Add with a parallel prefix carry
+  function [ROUND_W-1:0] prefix_add;
+    input [ROUND_W-1:0] first;
+    input [ROUND_W-1:0] second;
+    input carry_in;
+    integer distance;
+    integer bit_index;
+    reg [ROUND_W-1:0] half_sum;
+    reg [ROUND_W-1:0] carry_generate;
+    reg [ROUND_W-1:0] carry_propagate;
+    begin
+      half_sum = first ^ second;
+      carry_generate = first & second;
+      carry_propagate = half_sum;
+      carry_generate[0] = carry_generate[0] | (carry_propagate[0] & carry_in);
+      for (distance = 1; distance < ROUND_W; distance = distance * 2) begin
+        for (bit_index = ROUND_W - 1; bit_index >= distance; bit_index = bit_index - 1) begin
+          carry_generate[bit_index] = carry_generate[bit_index] |
+              (carry_propagate[bit_index] & carry_generate[bit_index-distance]);
+          carry_propagate[bit_index] = carry_propagate[bit_index] &
+              carry_propagate[bit_index-distance];
+        end
+      end
+      prefix_add = half_sum ^ {carry_generate[ROUND_W-2:0], carry_in};
+    end
+  endfunction
 
   // Load the active copy with the swapping crossing
   // Its first slot carries no group, so the new values are in place before
@@ -119,34 +172,33 @@ module sfj_cal (
       assign record = s_slot[i*PSW+:PSW];
       assign sum = record[`SFJ_CS_SUM];
 
+      // Count the edges passed and decode the ET bin
+      // The bin is decoded ahead of its register, so the next clock has only
+      // the coefficient pick in front of the carry-save adders.
       always @(posedge clk) begin : compare_edges
         integer e;
-        reg [EW:0] diff;
+        integer b;
+        reg [BIN_W-1:0] et_bin;
+        reg [BIN_W-1:0] bin;
+        et_bin = {BIN_W{1'b0}};
         for (e = 0; e < NEDGE; e = e + 1) begin
-          diff = {1'b0, sum} - {1'b0, edge_reg[(SIZE*NEDGE+e)*EW+:EW]};
-          above_reg[i*NEDGE+e] <= ~diff[EW];
+          et_bin = et_bin + {{(BIN_W - 1) {1'b0}}, ~is_below(sum, edge_reg[(SIZE*NEDGE+e)*EW+:EW])};
+        end
+        for (b = 0; b < ET_BINS; b = b + 1) begin
+          bin = b[BIN_W-1:0];
+          bin_reg[i*ET_BINS+b] <= et_bin == bin;
         end
         etsub_reg[i*UW+:UW] <= record[`SFJ_PS_ETSUB];
         select_tag_reg[i*TAG_W+:TAG_W] <= record[TAG_W-1:0];
       end
 
-      // Count the edges passed and pick the coefficient
-      reg [BIN_W-1:0] et_bin;
-      reg [   CW-1:0] coef;
+      // Pick the coefficient
+      reg [CW-1:0] coef;
       always @* begin : pick_coef
-        integer e;
         integer b;
-        reg [BIN_W-1:0] bin;
-        et_bin = {BIN_W{1'b0}};
-        for (e = 0; e < NEDGE; e = e + 1) begin
-          et_bin = et_bin + {{(BIN_W - 1) {1'b0}}, above_reg[i*NEDGE+e]};
-        end
         coef = {CW{1'b0}};
         for (b = 0; b < ET_BINS; b = b + 1) begin
-          bin = b[BIN_W-1:0];
-          if (et_bin == bin) begin
-            coef = row_coef_reg[SIZE*ROW_COEFS+b*CW+:CW];
-          end
+          coef = coef | ({CW{bin_reg[i*ET_BINS+b]}} & row_coef_reg[SIZE*ROW_COEFS+b*CW+:CW]);
         end
       end
 
@@ -207,6 +259,8 @@ module sfj_cal (
       wire              carry_in;
       wire              odd;
       wire              round_up;
+      wire [HIGH_W-1:0] round_sum;
+      wire [HIGH_W-1:0] round_carry;
       wire [  HIGH_W:0] rounded;
       wire              overflow;
       wire [ ETF_W-1:0] etf;
@@ -217,8 +271,12 @@ module sfj_cal (
       assign carry_in = fraction[SHIFT];
       assign odd = sum_high[0] ^ carry_high[0] ^ carry_in;
       assign round_up = fraction[SHIFT-1] & (odd | (|fraction[SHIFT-2:0]));
-      assign rounded = {1'b0, sum_high} + {1'b0, carry_high} + {{HIGH_W{1'b0}}, carry_in} +
-          {{HIGH_W{1'b0}}, round_up};
+
+      // Fold the rounding increment in with one carry-save adder
+      assign round_sum = sum_high ^ carry_high ^ {{(HIGH_W - 1) {1'b0}}, round_up};
+      assign round_carry = (sum_high & carry_high) |
+          ((sum_high | carry_high) & {{(HIGH_W - 1) {1'b0}}, round_up});
+      assign rounded = prefix_add({1'b0, round_sum}, {round_carry, 1'b0}, carry_in);
       assign overflow = |rounded[HIGH_W:ETF_W];
       assign etf = overflow ? `SFJ_JET_ET_MAX : rounded[ETF_W-1:0];
       assign tag = product_tag_reg[i*TAG_W+:TAG_W];

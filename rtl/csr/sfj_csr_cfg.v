@@ -66,6 +66,16 @@ module sfj_csr_cfg (
   reg [MASK_BITS-1:0] mask_reg;
   reg [COEFS*COEF_W-1:0] coef_reg;
 
+  // Write selects, one per register word
+  reg noise_write_reg;
+  reg cap_write_reg;
+  reg [SIZES-1:0] seed_write_reg;
+  reg [SIZES-1:0] sum_thr_write_reg;
+  reg [CNT_THRS-1:0] cnt_thr_write_reg;
+  reg [EDGES-1:0] edge_write_reg;
+  reg [MASK_WORDS-1:0] mask_write_reg;
+  reg [COEFS-1:0] coef_write_reg;
+
   // Decode the edge, mask and coefficient pages
   wire [1:0] edge_size = s_word_addr[4:3];
   wire [2:0] edge_number = s_word_addr[2:0];
@@ -122,6 +132,33 @@ module sfj_csr_cfg (
   // Refuse shadow writes while a swap is busy
   assign m_refuse = m_hit & s_write & s_swap_busy;
 
+  // Decode the write address a clock ahead
+  // A write is applied in the access phase, and APB holds the address from
+  // the setup phase on, so the decode of the previous clock is the one of
+  // the write. This keeps the wide decode out of the clock with the input
+  // delay.
+  always @(posedge clk) begin : decode_write
+    integer word;
+    noise_write_reg <= s_word_addr == ADDR_NOISE;
+    cap_write_reg   <= s_word_addr == ADDR_CAP;
+    for (word = 0; word < SIZES; word = word + 1) begin
+      seed_write_reg[word]    <= s_word_addr == ADDR_SEED + word[WORD_ADDR_W-1:0];
+      sum_thr_write_reg[word] <= s_word_addr == ADDR_SUM_THR + word[WORD_ADDR_W-1:0];
+    end
+    for (word = 0; word < CNT_THRS; word = word + 1) begin
+      cnt_thr_write_reg[word] <= s_word_addr == ADDR_CNT_THR + word[WORD_ADDR_W-1:0];
+    end
+    for (word = 0; word < EDGES; word = word + 1) begin
+      edge_write_reg[word] <= edge_sel & (edge_index == word[4:0]);
+    end
+    for (word = 0; word < MASK_WORDS; word = word + 1) begin
+      mask_write_reg[word] <= mask_sel & (mask_index == word[5:0]);
+    end
+    for (word = 0; word < COEFS; word = word + 1) begin
+      coef_write_reg[word] <= coef_sel & (coef_index == word[7:0]);
+    end
+  end
+
   // Write the addressed register, bytes under their strobes
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -134,44 +171,44 @@ module sfj_csr_cfg (
       mask_reg    <= {MASK_BITS{1'b0}};
       coef_reg    <= {COEFS{COEF_RESET}};
     end else if (s_write_apply) begin
-      if (s_word_addr == ADDR_NOISE) begin
+      if (noise_write_reg) begin
         noise_reg <= (noise_reg & ~s_wmask[ET_W-1:0]) | (s_wdata[ET_W-1:0] & s_wmask[ET_W-1:0]);
       end
-      if (s_word_addr == ADDR_CAP) begin
+      if (cap_write_reg) begin
         cap_reg <= (cap_reg & ~s_wmask[ET_W-1:0]) | (s_wdata[ET_W-1:0] & s_wmask[ET_W-1:0]);
       end
       for (index = 0; index < SIZES; index = index + 1) begin
-        if (s_word_addr == ADDR_SEED + index[WORD_ADDR_W-1:0]) begin
+        if (seed_write_reg[index]) begin
           seed_reg[ET_W*index+:ET_W] <= (seed_reg[ET_W*index+:ET_W] & ~s_wmask[ET_W-1:0]) |
                                         (s_wdata[ET_W-1:0] & s_wmask[ET_W-1:0]);
         end
-        if (s_word_addr == ADDR_SUM_THR + index[WORD_ADDR_W-1:0]) begin
+        if (sum_thr_write_reg[index]) begin
           sum_thr_reg[THR_W*index+:THR_W] <= (sum_thr_reg[THR_W*index+:THR_W] &
                                               ~s_wmask[THR_W-1:0]) |
                                              (s_wdata[THR_W-1:0] & s_wmask[THR_W-1:0]);
         end
       end
       for (index = 0; index < CNT_THRS; index = index + 1) begin
-        if (s_word_addr == ADDR_CNT_THR + index[WORD_ADDR_W-1:0]) begin
+        if (cnt_thr_write_reg[index]) begin
           cnt_thr_reg[THR_W*index+:THR_W] <= (cnt_thr_reg[THR_W*index+:THR_W] &
                                               ~s_wmask[THR_W-1:0]) |
                                              (s_wdata[THR_W-1:0] & s_wmask[THR_W-1:0]);
         end
       end
       for (index = 0; index < EDGES; index = index + 1) begin
-        if (edge_sel && edge_index == index[4:0]) begin
+        if (edge_write_reg[index]) begin
           edge_reg[EDGE_W*index+:EDGE_W] <= (edge_reg[EDGE_W*index+:EDGE_W] &
                                              ~s_wmask[EDGE_W-1:0]) |
                                             (s_wdata[EDGE_W-1:0] & s_wmask[EDGE_W-1:0]);
         end
       end
       for (index = 0; index < MASK_WORDS; index = index + 1) begin
-        if (mask_sel && mask_index == index[5:0]) begin
+        if (mask_write_reg[index]) begin
           mask_reg[32*index+:32] <= (mask_reg[32*index+:32] & ~s_wmask) | (s_wdata & s_wmask);
         end
       end
       for (index = 0; index < COEFS; index = index + 1) begin
-        if (coef_sel && coef_index == index[7:0]) begin
+        if (coef_write_reg[index]) begin
           coef_reg[COEF_W*index+:COEF_W] <= (coef_reg[COEF_W*index+:COEF_W] &
                                              ~s_wmask[COEF_W-1:0]) |
                                             (s_wdata[COEF_W-1:0] & s_wmask[COEF_W-1:0]);

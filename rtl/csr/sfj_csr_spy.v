@@ -218,24 +218,36 @@ module sfj_csr_spy (
     end
   end
 
-  // Apply register writes
-  wire reg_write = s_write_apply & reg_sel;
+  // Decode the write address a clock ahead
+  // A write is applied in the access phase, and APB holds the address from
+  // the setup phase on, so the decode of the previous clock is the one of
+  // the write. This keeps the decode out of the clock with the input delay.
+  reg ctrl_write_reg;
+  reg command_write_reg;
+  reg play_write_reg;
 
+  always @(posedge clk) begin
+    ctrl_write_reg    <= reg_sel & (reg_index == REG_CTRL);
+    command_write_reg <= reg_sel & (reg_index == REG_CMD);
+    play_write_reg    <= reg_sel & (reg_index == REG_PLAY);
+  end
+
+  // Apply register writes
   always @(posedge clk) begin
     if (!rst_n) begin
       ctrl_reg <= 32'd0;
       play_reg <= 32'd0;
-    end else if (reg_write) begin
-      if (reg_index == REG_CTRL) begin
+    end else if (s_write_apply) begin
+      if (ctrl_write_reg) begin
         ctrl_reg <= ((ctrl_reg & ~s_wmask) | (s_wdata & s_wmask)) & CTRL_FIELDS;
       end
-      if (reg_index == REG_PLAY) begin
+      if (play_write_reg) begin
         play_reg <= ((play_reg & ~s_wmask) | (s_wdata & s_wmask)) & PLAY_FIELDS;
       end
     end
   end
 
-  wire command_write = reg_write & (reg_index == REG_CMD);
+  wire command_write = s_write_apply & command_write_reg;
   wire arm_command = command_write & (command == CMD_ARM);
   wire stop_command = command_write & (command == CMD_STOP);
   wire play_command = command_write & (command == CMD_PLAY);

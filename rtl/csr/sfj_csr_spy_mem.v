@@ -31,43 +31,45 @@ module sfj_csr_spy_mem (
   localparam integer IN_WORDS = IN_W / 32;
   localparam integer OUT_WORDS = OUT_W / 32;
   localparam integer ROW_W = 7;
+  localparam integer MACRO_W = 64;
+  localparam integer IN_MACROS = IN_W / MACRO_W;
 
   // Memory access phases
   localparam [1:0] MEM_IDLE = 2'd0;
   localparam [1:0] MEM_READ = 2'd1;
   localparam [1:0] MEM_DATA = 2'd2;
 
-  reg  [      1:0] mem_phase_reg;
-  reg  [      1:0] mem_phase_next;
+  reg  [                1:0] mem_phase_reg;
+  reg  [                1:0] mem_phase_next;
 
-  reg              in_ce_reg;
-  reg              in_we_reg;
-  reg  [ROW_W-1:0] in_addr_reg;
-  reg  [ IN_W-1:0] in_wdata_reg;
-  reg              in_ce_next;
-  reg              in_we_next;
-  reg  [ROW_W-1:0] in_addr_next;
-  reg  [ IN_W-1:0] in_wdata_next;
+  (* keep *)reg  [      IN_MACROS-1:0] in_ce_reg;
+  (* keep *)reg  [      IN_MACROS-1:0] in_we_reg;
+  (* keep *)reg  [IN_MACROS*ROW_W-1:0] in_addr_reg;
+  reg  [           IN_W-1:0] in_wdata_reg;
+  reg                        in_ce_next;
+  reg                        in_we_next;
+  reg  [          ROW_W-1:0] in_addr_next;
+  reg  [           IN_W-1:0] in_wdata_next;
 
-  reg              out_ce_reg;
-  reg              out_we_reg;
-  reg  [ROW_W-1:0] out_addr_reg;
-  reg  [OUT_W-1:0] out_wdata_reg;
-  reg              out_ce_next;
-  reg              out_we_next;
-  reg  [ROW_W-1:0] out_addr_next;
-  reg  [OUT_W-1:0] out_wdata_next;
+  reg                        out_ce_reg;
+  reg                        out_we_reg;
+  reg  [          ROW_W-1:0] out_addr_reg;
+  reg  [          OUT_W-1:0] out_wdata_reg;
+  reg                        out_ce_next;
+  reg                        out_we_next;
+  reg  [          ROW_W-1:0] out_addr_next;
+  reg  [          OUT_W-1:0] out_wdata_next;
 
-  reg              play_read_reg;
-  reg              play_data_reg;
-  reg              play_valid_reg;
-  reg  [ IN_W-1:0] play_beat_reg;
+  reg                        play_read_reg;
+  reg                        play_data_reg;
+  reg                        play_valid_reg;
+  reg  [           IN_W-1:0] play_beat_reg;
 
-  wire [ IN_W-1:0] in_rdata;
-  wire [OUT_W-1:0] out_rdata;
+  wire [           IN_W-1:0] in_rdata;
+  wire [          OUT_W-1:0] out_rdata;
 
   // Step the APB access: address, macro read, data
-  wire             mem_data = mem_phase_reg == MEM_DATA;
+  wire                       mem_data = mem_phase_reg == MEM_DATA;
 
   always @* begin
     case (mem_phase_reg)
@@ -77,22 +79,39 @@ module sfj_csr_spy_mem (
     endcase
   end
 
+  // Decode the addressed word a clock ahead
+  // The macro data is back two clocks after the APB setup phase, and APB
+  // holds the address until the access ends, so the decode is registered
+  // to keep it out of the path from the macro to the write-back data.
+  reg     [ IN_WORDS-1:0] in_word_sel_reg;
+  reg     [OUT_WORDS-1:0] out_word_sel_reg;
+  reg                     mem_out_reg;
+  integer                 word;
+  always @(posedge clk) begin
+    for (word = 0; word < IN_WORDS; word = word + 1) begin
+      in_word_sel_reg[word] <= s_mem_word == word[5:0];
+    end
+    for (word = 0; word < OUT_WORDS; word = word + 1) begin
+      out_word_sel_reg[word] <= s_mem_word[2:0] == word[2:0];
+    end
+    mem_out_reg <= s_mem_out;
+  end
+
   // Select the addressed word
   reg [31:0] in_word;
   reg [31:0] out_word;
-  integer word;
   always @* begin
     in_word  = 32'd0;
     out_word = 32'd0;
     for (word = 0; word < IN_WORDS; word = word + 1) begin
-      in_word = in_word | ({32{s_mem_word == word[5:0]}} & in_rdata[32*word+:32]);
+      in_word = in_word | ({32{in_word_sel_reg[word]}} & in_rdata[32*word+:32]);
     end
     for (word = 0; word < OUT_WORDS; word = word + 1) begin
-      out_word = out_word | ({32{s_mem_word[2:0] == word[2:0]}} & out_rdata[32*word+:32]);
+      out_word = out_word | ({32{out_word_sel_reg[word]}} & out_rdata[32*word+:32]);
     end
   end
 
-  wire [31:0] old_word = s_mem_out ? out_word : in_word;
+  wire [31:0] old_word = mem_out_reg ? out_word : in_word;
   wire [31:0] new_word = (old_word & ~s_wmask) | (s_wdata & s_wmask);
 
   // Replace one word of the row that was read
@@ -102,12 +121,12 @@ module sfj_csr_spy_mem (
     in_merged  = in_rdata;
     out_merged = out_rdata;
     for (word = 0; word < IN_WORDS; word = word + 1) begin
-      if (s_mem_word == word[5:0]) begin
+      if (in_word_sel_reg[word]) begin
         in_merged[32*word+:32] = new_word;
       end
     end
     for (word = 0; word < OUT_WORDS; word = word + 1) begin
-      if (s_mem_word[2:0] == word[2:0]) begin
+      if (out_word_sel_reg[word]) begin
         out_merged[32*word+:32] = new_word;
       end
     end
@@ -120,8 +139,8 @@ module sfj_csr_spy_mem (
   // refused while the spy records or plays. Address and data therefore take
   // no priority chain through the APB decode.
   always @* begin
-    in_ce_next = s_in_write | s_play_read | (s_mem_start & ~s_mem_out) | (write_back & ~s_mem_out);
-    in_we_next = s_in_write | (write_back & ~s_mem_out);
+    in_ce_next = s_in_write | s_play_read | (s_mem_start & ~s_mem_out) | (write_back & ~mem_out_reg);
+    in_we_next = s_in_write | (write_back & ~mem_out_reg);
     if (s_in_write) begin
       in_addr_next = s_in_row;
     end else if (s_play_read) begin
@@ -140,8 +159,8 @@ module sfj_csr_spy_mem (
 
   // Drive the output spy port
   always @* begin
-    out_ce_next = s_out_write | (s_mem_start & s_mem_out) | (write_back & s_mem_out);
-    out_we_next = s_out_write | (write_back & s_mem_out);
+    out_ce_next = s_out_write | (s_mem_start & s_mem_out) | (write_back & mem_out_reg);
+    out_we_next = s_out_write | (write_back & mem_out_reg);
     if (s_out_write) begin
       out_addr_next = s_out_row;
     end else begin
@@ -159,8 +178,8 @@ module sfj_csr_spy_mem (
   always @(posedge clk) begin
     if (!rst_n) begin
       mem_phase_reg  <= MEM_IDLE;
-      in_ce_reg      <= 1'b0;
-      in_we_reg      <= 1'b0;
+      in_ce_reg      <= {IN_MACROS{1'b0}};
+      in_we_reg      <= {IN_MACROS{1'b0}};
       out_ce_reg     <= 1'b0;
       out_we_reg     <= 1'b0;
       play_read_reg  <= 1'b0;
@@ -168,8 +187,8 @@ module sfj_csr_spy_mem (
       play_valid_reg <= 1'b0;
     end else begin
       mem_phase_reg  <= mem_phase_next;
-      in_ce_reg      <= in_ce_next;
-      in_we_reg      <= in_we_next;
+      in_ce_reg      <= {IN_MACROS{in_ce_next}};
+      in_we_reg      <= {IN_MACROS{in_we_next}};
       out_ce_reg     <= out_ce_next;
       out_we_reg     <= out_we_next;
       play_read_reg  <= s_play_read & ~s_in_write;
@@ -179,7 +198,7 @@ module sfj_csr_spy_mem (
   end
 
   always @(posedge clk) begin
-    in_addr_reg   <= in_addr_next;
+    in_addr_reg   <= {IN_MACROS{in_addr_next}};
     in_wdata_reg  <= in_wdata_next;
     out_addr_reg  <= out_addr_next;
     out_wdata_reg <= out_wdata_next;
@@ -192,17 +211,25 @@ module sfj_csr_spy_mem (
     end
   end
 
-  sfj_ram_sp #(
-      .WIDTH (IN_W),
-      .ADDR_W(ROW_W)
-  ) u_in_ram (
-      .clk    (clk),
-      .s_ce   (in_ce_reg),
-      .s_we   (in_we_reg),
-      .s_addr (in_addr_reg),
-      .s_wdata(in_wdata_reg),
-      .m_rdata(in_rdata)
-  );
+  // Place the input memory one macro column at a time
+  // Each column has its own copy of the control registers, because one
+  // register cannot drive the pins of every column within the clock.
+  genvar column;
+  generate
+    for (column = 0; column < IN_MACROS; column = column + 1) begin : g_in_column
+      sfj_ram_sp #(
+          .WIDTH (MACRO_W),
+          .ADDR_W(ROW_W)
+      ) u_in_ram (
+          .clk    (clk),
+          .s_ce   (in_ce_reg[column]),
+          .s_we   (in_we_reg[column]),
+          .s_addr (in_addr_reg[column*ROW_W+:ROW_W]),
+          .s_wdata(in_wdata_reg[column*MACRO_W+:MACRO_W]),
+          .m_rdata(in_rdata[column*MACRO_W+:MACRO_W])
+      );
+    end
+  endgenerate
 
   sfj_ram_sp #(
       .WIDTH (OUT_W),

@@ -17,32 +17,58 @@ module sfj_pu_row (
   localparam integer SUM_W = ETW + 5;
   localparam integer RECIP_W = `SFJ_RECIP_W;
   localparam integer RHO_W = `SFJ_RHO_W;
-  localparam integer LOW_W = 8;
-  localparam integer HIGH_W = SUM_W - LOW_W;
   localparam integer DROP = `SFJ_RECIP_FRAC - `SFJ_PU_FRAC;
   localparam integer PRODUCT_W = RHO_W + DROP;
-  localparam integer LOW_PRODUCT_W = LOW_W + RECIP_W;
-  localparam integer HIGH_PRODUCT_W = PRODUCT_W - LOW_W;
+  localparam integer POOL = 3 * SUM_W - 4;
 
-  reg  [  PAIRS*PAIR_W-1:0] pair_sum_reg;
-  reg  [  PAIRS*PAIR_W-1:0] pair_sum_next;
-  reg  [       PAIRS*2-1:0] pair_count_reg;
-  reg  [       PAIRS*2-1:0] pair_count_next;
-  reg  [  QUADS*QUAD_W-1:0] quad_sum_reg;
-  reg  [  QUADS*QUAD_W-1:0] quad_sum_next;
-  reg  [       QUADS*4-1:0] quad_count_reg;
-  reg  [       QUADS*4-1:0] quad_count_next;
-  reg  [         SUM_W-1:0] sum_reg;
-  wire [         SUM_W-1:0] sum_next;
-  wire [       COUNT_W-1:0] count_next;
-  reg  [       RECIP_W-1:0] recip_reg;
-  wire [       RECIP_W-1:0] recip;
-  reg  [ LOW_PRODUCT_W-1:0] low_product_reg;
-  wire [ LOW_PRODUCT_W-1:0] low_product_next;
-  reg  [HIGH_PRODUCT_W-1:0] high_product_reg;
-  wire [HIGH_PRODUCT_W-1:0] high_product_next;
-  wire [     PRODUCT_W-1:0] product;
-  reg  [         RHO_W-1:0] rho_reg;
+  reg  [PAIRS*PAIR_W-1:0] pair_sum_reg;
+  reg  [PAIRS*PAIR_W-1:0] pair_sum_next;
+  reg  [     PAIRS*2-1:0] pair_count_reg;
+  reg  [     PAIRS*2-1:0] pair_count_next;
+  reg  [QUADS*QUAD_W-1:0] quad_sum_reg;
+  reg  [QUADS*QUAD_W-1:0] quad_sum_next;
+  reg  [     QUADS*4-1:0] quad_count_reg;
+  reg  [     QUADS*4-1:0] quad_count_next;
+  reg  [       SUM_W-1:0] sum_reg;
+  wire [       SUM_W-1:0] sum_next;
+  wire [     COUNT_W-1:0] count_next;
+  reg  [     RECIP_W-1:0] recip_reg;
+  wire [     RECIP_W-1:0] recip;
+  reg  [   PRODUCT_W-1:0] sum_row;
+  reg  [   PRODUCT_W-1:0] carry_row;
+  reg  [   PRODUCT_W-1:0] sum_row_reg;
+  reg  [   PRODUCT_W-1:0] carry_row_reg;
+  wire [   PRODUCT_W-1:0] product;
+  reg  [       RHO_W-1:0] rho_reg;
+
+  // Add with a parallel prefix carry
+  // The synthesis maps a plain addition to a ripple chain, which is too slow
+  // at this width.
+  function [PRODUCT_W-1:0] prefix_add;
+    input [PRODUCT_W-1:0] first;
+    input [PRODUCT_W-1:0] second;
+    input carry_in;
+    integer distance;
+    integer bit_index;
+    reg [PRODUCT_W-1:0] half_sum;
+    reg [PRODUCT_W-1:0] carry_generate;
+    reg [PRODUCT_W-1:0] carry_propagate;
+    begin
+      half_sum = first ^ second;
+      carry_generate = first & second;
+      carry_propagate = half_sum;
+      carry_generate[0] = carry_generate[0] | (carry_propagate[0] & carry_in);
+      for (distance = 1; distance < PRODUCT_W; distance = distance * 2) begin
+        for (bit_index = PRODUCT_W - 1; bit_index >= distance; bit_index = bit_index - 1) begin
+          carry_generate[bit_index] = carry_generate[bit_index] |
+              (carry_propagate[bit_index] & carry_generate[bit_index-distance]);
+          carry_propagate[bit_index] = carry_propagate[bit_index] &
+              carry_propagate[bit_index-distance];
+        end
+      end
+      prefix_add = half_sum ^ {carry_generate[PRODUCT_W-2:0], carry_in};
+    end
+  endfunction
 
   // Keep towers below the cap and add pairs
   always @* begin : pair_step
@@ -96,16 +122,40 @@ module sfj_pu_row (
       .m_recip(recip)
   );
 
-  // Multiply by the two halves of the sum
-  // The high product is cut to the product width, which holds every density
-  // because a tower below the cap is at most 1022.
-  assign low_product_next = {{LOW_W{1'b0}}, recip_reg} * {{RECIP_W{1'b0}}, sum_reg[LOW_W-1:0]};
-  assign high_product_next = {{(HIGH_PRODUCT_W - RECIP_W) {1'b0}}, recip_reg} *
-      {{(HIGH_PRODUCT_W - HIGH_W) {1'b0}}, sum_reg[SUM_W-1:LOW_W]};
+  // Reduce the partial products to two rows
+  // Carry-save adders take three rows into two with no carry chain, and the
+  // one full addition waits for the next clock. Rows are cut to the product
+  // width, which holds every density because a tower below the cap is at
+  // most 1022.
+  always @* begin : reduce
+    integer k;
+    reg [POOL*PRODUCT_W-1:0] pool;
+    reg [PRODUCT_W-1:0] first;
+    reg [PRODUCT_W-1:0] second;
+    reg [PRODUCT_W-1:0] third;
+    pool = {(POOL * PRODUCT_W) {1'b0}};
+    for (k = 0; k < SUM_W; k = k + 1) begin
+      pool[k*PRODUCT_W+:PRODUCT_W] = sum_reg[k] ?
+          ({{(PRODUCT_W - RECIP_W) {1'b0}}, recip_reg} << k) : {PRODUCT_W{1'b0}};
+    end
+    for (k = 0; k < SUM_W - 2; k = k + 1) begin
+      first = pool[(3*k)*PRODUCT_W+:PRODUCT_W];
+      second = pool[(3*k+1)*PRODUCT_W+:PRODUCT_W];
+      third = pool[(3*k+2)*PRODUCT_W+:PRODUCT_W];
+      pool[(SUM_W+2*k)*PRODUCT_W+:PRODUCT_W] = first ^ second ^ third;
+      pool[(SUM_W+2*k+1)*PRODUCT_W+:PRODUCT_W] = {
+        (first[PRODUCT_W-2:0] & second[PRODUCT_W-2:0]) |
+            (first[PRODUCT_W-2:0] & third[PRODUCT_W-2:0]) |
+            (second[PRODUCT_W-2:0] & third[PRODUCT_W-2:0]),
+        1'b0
+      };
+    end
+    sum_row   = pool[(POOL-2)*PRODUCT_W+:PRODUCT_W];
+    carry_row = pool[(POOL-1)*PRODUCT_W+:PRODUCT_W];
+  end
 
-  // Add the halves and drop the extra fraction bits
-  assign product = {high_product_reg, {LOW_W{1'b0}}} +
-      {{(PRODUCT_W - LOW_PRODUCT_W) {1'b0}}, low_product_reg};
+  // Add the two rows and drop the extra fraction bits
+  assign product = prefix_add(sum_row_reg, carry_row_reg, 1'b0);
 
   always @(posedge clk) begin
     pair_sum_reg <= pair_sum_next;
@@ -114,8 +164,8 @@ module sfj_pu_row (
     quad_count_reg <= quad_count_next;
     sum_reg <= sum_next;
     recip_reg <= recip;
-    low_product_reg <= low_product_next;
-    high_product_reg <= high_product_next;
+    sum_row_reg <= sum_row;
+    carry_row_reg <= carry_row;
     rho_reg <= product[PRODUCT_W-1:DROP];
   end
 

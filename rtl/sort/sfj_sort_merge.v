@@ -19,11 +19,13 @@ module sfj_sort_merge (
   localparam integer KEY_W = 1 + ET_W;
   localparam integer LEVELS = `SFJ_LAT_BITONIC;
   localparam integer CHOICES = 2 * LIST;
+  localparam integer COPIES = SIZES * LIST;
 
   reg  [  (LEVELS-1)*TOK_W-1:0] tok_pipe_reg;
   reg  [             TOK_W-1:0] merge_tok_reg;
   reg  [             TOK_W-1:0] out_tok_reg;
-  reg                           restart_reg;
+  (* keep *)reg  [            COPIES-1:0] restart_reg;
+  (* keep *)reg  [            COPIES-1:0] merge_reg;
 
   wire [  SIZES*LIST*JET_W-1:0] sorted_jet;
   wire [SIZES*LIST*CHOICES-1:0] select;
@@ -32,21 +34,48 @@ module sfj_sort_merge (
 
   // Carry the token beside the sorter levels
   // Group 0 is decoded a clock early, because it clears the whole matrix.
+  // The restart and merge decodes are kept once per size and place, because
+  // a single register cannot drive the whole matrix within the clock.
   always @(posedge clk) begin
     if (!rst_n) begin
       tok_pipe_reg  <= {(LEVELS - 1) * TOK_W{1'b0}};
       merge_tok_reg <= {TOK_W{1'b0}};
       out_tok_reg   <= {TOK_W{1'b0}};
-      restart_reg   <= 1'b0;
+      restart_reg   <= {COPIES{1'b0}};
+      merge_reg     <= {COPIES{1'b0}};
     end else begin
       tok_pipe_reg  <= {tok_pipe_reg[0+:(LEVELS-2)*TOK_W], s_tok};
       merge_tok_reg <= tok_pipe_tail;
       out_tok_reg   <= merge_tok_reg;
-      restart_reg   <= tok_pipe_tail[`SFJ_TOK_GROUP] == 4'd0;
+      restart_reg   <= {COPIES{tok_pipe_tail[`SFJ_TOK_GROUP] == 4'd0}};
+      merge_reg     <= {COPIES{tok_pipe_tail[`SFJ_TOK_GVALID]}};
     end
   end
 
-  wire merge = merge_tok_reg[`SFJ_TOK_GVALID];
+  // Compare two keys with a parallel prefix borrow
+  // The synthesis maps a plain comparison to a ripple chain, which is too
+  // slow for the loop through the list.
+  function is_below;
+    input [KEY_W-1:0] first;
+    input [KEY_W-1:0] second;
+    integer distance;
+    integer bit_index;
+    reg [KEY_W-1:0] borrow_generate;
+    reg [KEY_W-1:0] borrow_propagate;
+    begin
+      borrow_generate  = ~first & second;
+      borrow_propagate = ~(first ^ second);
+      for (distance = 1; distance < KEY_W; distance = distance * 2) begin
+        for (bit_index = KEY_W - 1; bit_index >= distance; bit_index = bit_index - 1) begin
+          borrow_generate[bit_index] = borrow_generate[bit_index] |
+              (borrow_propagate[bit_index] & borrow_generate[bit_index-distance]);
+          borrow_propagate[bit_index] = borrow_propagate[bit_index] &
+              borrow_propagate[bit_index-distance];
+        end
+      end
+      is_below = borrow_generate[KEY_W-1];
+    end
+  endfunction
 
   genvar size, listed, incoming, place;
   generate
@@ -86,9 +115,9 @@ module sfj_sort_merge (
       // is dropped.
       for (listed = 0; listed < LIST; listed = listed + 1) begin : g_row
         for (incoming = 0; incoming < LIST; incoming = incoming + 1) begin : g_col
-          wire [KEY_W:0] difference = {1'b0, listed_key[listed*KEY_W+:KEY_W]} -
-              {1'b0, incoming_key[incoming*KEY_W+:KEY_W]};
-          assign keep[listed*LIST+incoming] = ~difference[KEY_W] & ~restart_reg;
+          assign keep[listed*LIST+incoming] = ~is_below(
+              listed_key[listed*KEY_W+:KEY_W], incoming_key[incoming*KEY_W+:KEY_W]
+          ) & ~restart_reg[size*LIST+listed];
         end
       end
 
@@ -129,7 +158,8 @@ module sfj_sort_merge (
           end
         end
 
-        assign list_next[place*JET_W+:JET_W] = merge ? winner : list_reg[place*JET_W+:JET_W];
+        assign list_next[place*JET_W+:JET_W] = merge_reg[size*LIST+place] ?
+            winner : list_reg[place*JET_W+:JET_W];
       end
 
       // Hold the list through slots without a group

@@ -84,6 +84,8 @@ module sfj_ttc (
   reg [XW-1:0] stat_xnum_next;
   reg [31:0] orbit_count_reg;
   reg [31:0] orbit_count_next;
+  reg orbit_low_full_reg;
+  reg orbit_low_full_next;
 
   // Decode the receiver-time state
   // The counters describe the word in the receivers' input register, which
@@ -231,32 +233,47 @@ module sfj_ttc (
   wire stat_wrap = stat_end & (stat_xnum_reg == orbit_last_reg);
   wire locked_next = state_next == ST_LOCKED;
 
+  // Increment the orbit count in two halves
+  // The carry out of the low half is kept in a register of its own, so the
+  // two 16-bit increments run side by side instead of as one 32-bit chain.
+  wire [31:0] orbit_count_step = {
+    orbit_count_reg[31:16] + {15'd0, orbit_low_full_reg}, orbit_count_reg[15:0] + 16'd1
+  };
+
   always @(*) begin
-    stat_phase_next  = stat_end ? {PW{1'b0}} : stat_phase_reg + 4'd1;
-    stat_xnum_next   = stat_xnum_reg;
-    orbit_count_next = orbit_count_reg;
+    stat_phase_next     = stat_end ? {PW{1'b0}} : stat_phase_reg + 4'd1;
+    stat_xnum_next      = stat_xnum_reg;
+    orbit_count_next    = orbit_count_reg;
+    orbit_low_full_next = orbit_low_full_reg;
     if (stat_end) stat_xnum_next = stat_wrap ? {XW{1'b0}} : stat_xnum_reg + 12'd1;
-    if (stat_wrap) orbit_count_next = orbit_count_reg + 32'd1;
+    if (stat_wrap) begin
+      orbit_count_next    = orbit_count_step;
+      orbit_low_full_next = orbit_count_reg[15:0] == 16'hFFFE;
+    end
     if (lock_now) begin
-      stat_phase_next  = 4'd2;
-      stat_xnum_next   = {XW{1'b0}};
-      orbit_count_next = 32'd0;
+      stat_phase_next     = 4'd2;
+      stat_xnum_next      = {XW{1'b0}};
+      orbit_count_next    = 32'd0;
+      orbit_low_full_next = 1'b0;
     end else if (!locked_next) begin
-      stat_phase_next  = {PW{1'b0}};
-      stat_xnum_next   = {XW{1'b0}};
-      orbit_count_next = orbit_count_reg;
+      stat_phase_next     = {PW{1'b0}};
+      stat_xnum_next      = {XW{1'b0}};
+      orbit_count_next    = orbit_count_reg;
+      orbit_low_full_next = orbit_low_full_reg;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      stat_phase_reg  <= {PW{1'b0}};
-      stat_xnum_reg   <= {XW{1'b0}};
+      stat_phase_reg <= {PW{1'b0}};
+      stat_xnum_reg <= {XW{1'b0}};
       orbit_count_reg <= 32'd0;
+      orbit_low_full_reg <= 1'b0;
     end else begin
-      stat_phase_reg  <= stat_phase_next;
-      stat_xnum_reg   <= stat_xnum_next;
+      stat_phase_reg <= stat_phase_next;
+      stat_xnum_reg <= stat_xnum_next;
       orbit_count_reg <= orbit_count_next;
+      orbit_low_full_reg <= orbit_low_full_next;
     end
   end
 
