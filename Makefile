@@ -26,10 +26,10 @@ PYTHON ?= python3
 
 include tools/tools.mk
 
-.PHONY: help ci lint test accuracy formal mutants mutants-draw synth pnr clean
+.PHONY: help ci lint test accuracy coverage formal mutants mutants-draw synth pnr clean
 
 help:
-	@echo "targets: lint test elab mutants formal synth pnr accuracy mutants-draw clean"
+	@echo "targets: lint test elab mutants coverage formal synth pnr accuracy mutants-draw clean"
 	@echo "CI runs: make lint test elab mutants"
 
 ci: lint test elab mutants
@@ -74,6 +74,14 @@ accuracy:
 		|| { echo "accuracy: run the accuracy test first (make test)"; exit 1; }
 	$(PYTHON) dv/model/accuracy.py $(BUILD)/test/accuracy/events.txt \
 		$(BUILD)/test/accuracy/$(ACCURACY_SIM)/received.txt
+
+# Coverage
+# One Verilator build with line and branch counters runs the tests of tb_top,
+# merges their data and applies the exclusions, each with its reason.
+coverage:
+	$(PYTHON) scripts/coverage.py --tests dv/tests/tests.txt --known dv/tests/known_issues.txt \
+		--exclusions dv/coverage/exclusions.txt --config dv/coverage/coverage.vlt \
+		--out $(BUILD)/cov --jobs $(JOBS)
 
 # Formal proofs
 # Each proof and each deliberate test bug of the proof list runs in its own

@@ -1,0 +1,11 @@
+`verilator_config
+// Coverage counters left out of the build
+
+// The index functions of the local maxima take only generate constants. With
+// counters in their bodies the simulator calls them in every evaluation
+// instead of folding them, which made a run about twice as slow.
+coverage_off -file "rtl/lmax/sfj_lmax_size.v" -lines 40-139
+
+// The bound checkers, the macro models and the testbench are not measured
+coverage_off -file "rtl/chk/*"
+coverage_off -file "dv/*"

@@ -1,0 +1,440 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of the RTL from the top-level tests"""
+
+import argparse
+import collections
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import run_tests  # noqa: E402
+
+TARGET = 90.0
+KINDS = ("line", "branch")
+
+# Cover point lines of the testbench, printed at the end of every run
+COVER_LINES = 5
+COVER_RANGE = re.compile(r"^(.+?) (\d+)-(\d+): ([\d ]+)$")
+COVER_COUNT = re.compile(r"^(.+?) (\d+)$")
+
+
+def say(text):
+    run_tests.say(text)
+
+
+class Failure(Exception):
+    pass
+
+
+def build(args, build_dir):
+    """Build the testbench once with coverage counters."""
+    os.makedirs(build_dir, exist_ok=True)
+    # Compile the run-once code at -O0 and pass no -CFLAGS -O1, which would
+    # come last and override it. At -O1 the coverage set-up code alone takes
+    # gcc over a quarter of an hour.
+    command = [
+        "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
+        "--x-assign", "unique", "--x-initial", "unique",
+        "--coverage-line", "--coverage-user",
+        "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O1",
+        "-j", str(args.jobs),
+        "--top-module", args.top, args.config, "-f", args.filelist,
+        "-Mdir", build_dir, "-o", "sim",
+    ]
+    started = time.time()
+    log = os.path.join(build_dir, "build.log")
+    code, timed_out = run_tests.run_command(command, log, run_tests.BUILD_TIMEOUT)
+    binary = os.path.join(build_dir, "sim")
+    if code != 0 or timed_out or not os.path.exists(binary):
+        raise Failure(f"build failed, see {log}")
+    say(f"coverage: built {binary} in {time.time() - started:.0f} s")
+    return binary
+
+
+def make_files(test, tests_dir):
+    """Generate the event and expected files of a test."""
+    os.makedirs(os.path.join(tests_dir, test.name), exist_ok=True)
+    return run_tests.run_model(test, tests_dir) if test.scenario else None
+
+
+def run_test(test, binary, tests_dir, data_dir, timeout_scale):
+    """Run one test and check its log."""
+    run_dir = run_tests.simulator_dir(test, "verilator", tests_dir)
+    data = os.path.abspath(os.path.join(data_dir, f"{test.name}.dat"))
+    if os.path.exists(data):
+        os.remove(data)
+    command = [binary, "+verilator+rand+reset+2", f"+verilator+seed+{test.seed}",
+               f"+verilator+coverage+file+{data}",
+               f"+test_name={test.name}", f"+seed={test.seed}", f"+test_dir={run_dir}"]
+    command += test.plusargs
+    log = os.path.join(tests_dir, test.name, "verilator.log")
+    started = time.time()
+    limit = test.timeout * timeout_scale
+    code, timed_out = run_tests.run_command(command, log, limit)
+    elapsed = time.time() - started
+    if timed_out:
+        return "TIMEOUT", f"over {limit} s", elapsed, log
+    problem = run_tests.check_log(log, test.name)
+    if code != 0:
+        return "FAIL", f"exit code {code}" + (f", {problem}" if problem else ""), elapsed, log
+    if problem:
+        return "FAIL", problem, elapsed, log
+    if not os.path.exists(data):
+        return "FAIL", f"no coverage data {data}", elapsed, log
+    return "PASS", "", elapsed, log
+
+
+def parse_cover_lines(log):
+    """Counts of the testbench cover points in one log."""
+    counts = collections.OrderedDict()
+    lines = 0
+    with open(log, errors="replace") as handle:
+        for line in handle:
+            if not line.startswith("tb: cover "):
+                continue
+            lines += 1
+            for item in line[len("tb: cover "):].strip().split(", "):
+                match = COVER_RANGE.match(item)
+                if match:
+                    label, first, last = match.group(1), int(match.group(2)), int(match.group(3))
+                    values = match.group(4).split()
+                    if len(values) != last - first + 1:
+                        raise Failure(f"{log}: unparsed cover item '{item}'")
+                    for index, value in enumerate(values):
+                        counts[f"{label} {first + index}"] = int(value)
+                    continue
+                match = COVER_COUNT.match(item)
+                if not match:
+                    raise Failure(f"{log}: unparsed cover item '{item}'")
+                label = match.group(1).split(": ")[-1]
+                counts[label] = int(match.group(2))
+    if lines not in (0, COVER_LINES):
+        raise Failure(f"{log}: {lines} cover lines instead of {COVER_LINES}")
+    return counts, lines
+
+
+def read_points(path):
+    """Points of a coverage data file as (keys, count)."""
+    points = []
+    with open(path, errors="replace") as handle:
+        for number, line in enumerate(handle, 1):
+            if line.startswith("#") or not line.strip():
+                continue
+            match = re.match(r"^C '(.*)' (\d+)$", line.rstrip("\n"))
+            if not match:
+                raise Failure(f"{path}:{number}: unparsed line")
+            keys = {}
+            for field in match.group(1).split("\x01"):
+                if field:
+                    key, _, value = field.partition("\x02")
+                    keys[key] = value
+            points.append((keys, int(match.group(2)), line))
+    return points
+
+
+def read_filelist(path):
+    files = []
+    with open(path) as handle:
+        for line in handle:
+            line = re.sub(r"(//|#).*$", "", line).strip()
+            for word in line.split():
+                if not word.startswith(("+", "-")):
+                    files.append(os.path.normpath(word))
+    return files
+
+
+def read_exclusions(path, scope):
+    """Exclusions as (file, first, last, kinds, reason, line number)."""
+    exclusions = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            words = line.split(None, 3)
+            if len(words) < 4:
+                raise Failure(f"{path}:{number}: expected 'file lines kinds reason'")
+            name, lines, kinds, reason = words
+            name = os.path.normpath(name)
+            if name not in scope:
+                raise Failure(f"{path}:{number}: {name} is not a file of the RTL")
+            match = re.match(r"^(\d+)(?:-(\d+))?$", lines)
+            if not match:
+                raise Failure(f"{path}:{number}: bad line range '{lines}'")
+            first = int(match.group(1))
+            last = int(match.group(2) or first)
+            kinds = tuple(kinds.split(","))
+            if any(kind not in KINDS for kind in kinds):
+                raise Failure(f"{path}:{number}: kinds must be line, branch or line,branch")
+            if len(reason.split()) < 4:
+                raise Failure(f"{path}:{number}: every exclusion needs a written reason")
+            exclusions.append((name, first, last, kinds, reason, number))
+    return exclusions
+
+
+def point_kind(keys):
+    kind = keys.get("t")
+    if kind is None:
+        page = keys.get("page", "")
+        kind = page[2:].split("/")[0] if page.startswith("v_") else None
+    return kind
+
+
+def unit_of(name):
+    parts = name.split(os.sep)
+    if len(parts) < 3:
+        return os.path.splitext(parts[-1])[0]
+    return parts[1] if parts[1] == "common" else f"sfj_{parts[1]}"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--tests", default="dv/tests/tests.txt")
+    parser.add_argument("--known", default="dv/tests/known_issues.txt")
+    parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
+    parser.add_argument("--config", default="dv/coverage/coverage.vlt")
+    parser.add_argument("--top", default="tb_top")
+    parser.add_argument("--filelist", default="dv/tb/tb_sim.f")
+    parser.add_argument("--rtl", default="rtl/sfj_top.f")
+    parser.add_argument("--out", default="build/cov")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    # The counters slow a run about threefold, so each listed time limit is
+    # scaled by this factor. The testbench's own cycle watchdog is unchanged.
+    parser.add_argument("--timeout-scale", type=int, default=3)
+    parser.add_argument("--target", type=float, default=TARGET)
+    parser.add_argument("--only", action="append", help="run only this test (repeatable)")
+    parser.add_argument("--reuse-build", action="store_true",
+                        help="run the existing build of OUT/obj, for work on the exclusions")
+    args = parser.parse_args()
+
+    started = time.time()
+    try:
+        return coverage(args)
+    except Failure as error:
+        say(f"coverage: FAILED: {error}")
+        return 1
+    finally:
+        say(f"coverage: {time.time() - started:.0f} s in all")
+
+
+def coverage(args):
+    for flag in ("CFLAGS", "CXXFLAGS"):
+        if "-march=native" in os.environ.get(flag, ""):
+            raise Failure(f"{flag} holds -march=native, which is not allowed")
+    for tool in ("verilator", "verilator_coverage"):
+        if subprocess.run(["which", tool], capture_output=True).returncode != 0:
+            raise Failure(f"{tool} is not on PATH")
+    scope = read_filelist(args.rtl)
+    scope = [name for name in scope if name.endswith((".v", ".sv"))]
+    exclusions = read_exclusions(args.exclusions, scope)
+    listed = [test for test in run_tests.parse_tests(args.tests) if "verilator" in test.simulators]
+    tests = [test for test in listed if test.top == args.top and test.filelist == args.filelist]
+    for test in listed:
+        if test not in tests:
+            say(f"coverage: {test.name} is left out, it runs {test.top} from {test.filelist}")
+    if args.only:
+        tests = [test for test in tests if test.name in args.only]
+    if not tests:
+        raise Failure(f"{args.tests} lists no Verilator test")
+    known = run_tests.parse_known(args.known)
+    tests_dir = os.path.join(args.out, "tests")
+    data_dir = os.path.join(args.out, "data")
+    os.makedirs(data_dir, exist_ok=True)
+    say(f"coverage: {len(tests)} tests, {len(scope)} RTL files, {len(exclusions)} exclusions")
+
+    # Build once, and generate the test files meanwhile
+    build_dir = os.path.join(args.out, "obj")
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        if args.reuse_build and os.path.exists(os.path.join(build_dir, "sim")):
+            built = None
+            say(f"coverage: reusing {build_dir}/sim")
+        else:
+            built = pool.submit(build, args, build_dir)
+        files = {test.name: pool.submit(make_files, test, tests_dir) for test in tests}
+        problems = {name: future.result() for name, future in files.items()}
+        say(f"coverage: test files generated in {tests_dir}")
+        binary = os.path.abspath(built.result() if built else os.path.join(build_dir, "sim"))
+
+    # Run every test, the slowest of the last run first
+    durations_path = os.path.join(args.out, "durations.tsv")
+    durations = {}
+    if os.path.exists(durations_path):
+        with open(durations_path) as handle:
+            for line in handle:
+                name, _, seconds = line.strip().partition("\t")
+                durations[name] = float(seconds or 0)
+    order = sorted(tests, key=lambda test: -durations.get(test.name, test.timeout))
+    results = {}
+    elapsed_times = {}
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        futures = {pool.submit(run_test, test, binary, tests_dir, data_dir, args.timeout_scale): test
+                   for test in order if not problems[test.name]}
+        for test in order:
+            if problems[test.name]:
+                results[test.name] = ("FAIL", problems[test.name], None)
+        for future in concurrent.futures.as_completed(futures):
+            test = futures[future]
+            status, detail, elapsed, log = future.result()
+            results[test.name] = (status, detail, log)
+            elapsed_times[test.name] = elapsed
+            if status != "PASS" and test.name in known:
+                shown = "KNOWN-FAIL"
+            elif status == "PASS" and test.name in known:
+                shown = "PASS (known issue passes)"
+            else:
+                shown = status
+            say(f"[{len(results)}/{len(tests)}] {shown:<10} {test.name} ({elapsed:.1f} s)"
+                + (f": {detail}" if detail else ""))
+    with open(durations_path, "w") as handle:
+        for name, seconds in elapsed_times.items():
+            handle.write(f"{name}\t{seconds:.1f}\n")
+
+    passed = [test.name for test in tests if results[test.name][0] == "PASS"]
+    failed = [name for name, result in results.items() if result[0] != "PASS" and name not in known]
+    known_failing = [name for name, result in results.items() if result[0] != "PASS" and name in known]
+    for name in known_failing:
+        say(f"coverage: known issue {name} fails and its data is left out: {known[name]}")
+    if failed:
+        raise Failure(f"tests failed: {' '.join(sorted(failed))}")
+
+    # Merge the passing runs
+    merged = os.path.join(args.out, "merged.dat")
+    if os.path.exists(merged):
+        os.remove(merged)
+    datas = [os.path.join(data_dir, f"{name}.dat") for name in passed]
+    command = ["verilator_coverage", "--write", merged] + datas
+    code, timed_out = run_tests.run_command(command, os.path.join(args.out, "merge.log"), 600)
+    if code != 0 or timed_out or not os.path.exists(merged):
+        raise Failure(f"merge failed, see {args.out}/merge.log")
+    say(f"coverage: merged {len(datas)} runs into {merged}")
+
+    # Keep the RTL points and apply the exclusions
+    points = read_points(merged)
+    kept = []
+    excluded = []
+    used = collections.Counter()
+    cover = collections.OrderedDict()
+    for keys, count, line in points:
+        name = os.path.normpath(keys.get("f", ""))
+        kind = point_kind(keys)
+        if kind is None:
+            raise Failure(f"{merged}: point of unknown type: {line.strip()[:120]}")
+        if kind in ("user", "covergroup"):
+            label = keys.get("h", "") if kind == "covergroup" else \
+                f"{keys.get('h', '')} {name}:{keys.get('l', '')}"
+            cover[label] = cover.get(label, 0) + count
+            continue
+        if name not in scope or kind not in KINDS:
+            continue
+        hit = None
+        for exclusion in exclusions:
+            if exclusion[0] == name and kind in exclusion[3] and exclusion[1] <= int(keys["l"]) <= exclusion[2]:
+                hit = exclusion
+                break
+        if hit:
+            used[hit[5]] += 1
+            excluded.append((keys, count, line))
+        else:
+            kept.append((keys, count, line))
+    for exclusion in exclusions:
+        if not used[exclusion[5]]:
+            raise Failure(f"{args.exclusions}:{exclusion[5]}: excludes no point, so it is stale")
+    filtered = os.path.join(args.out, "rtl.dat")
+    with open(filtered, "w") as handle:
+        handle.write("# SystemC::Coverage-3\n")
+        for _, _, line in kept:
+            handle.write(line)
+
+    # Annotate the sources
+    annotated = os.path.join(args.out, "annotated")
+    shutil.rmtree(annotated, ignore_errors=True)
+    command = ["verilator_coverage", "--annotate", annotated, "--annotate-all", "--annotate-min", "1", filtered]
+    code, timed_out = run_tests.run_command(command, os.path.join(args.out, "annotate.log"), 600)
+    if code != 0 or timed_out:
+        raise Failure(f"annotation failed, see {args.out}/annotate.log")
+    for name in sorted({os.path.normpath(keys["f"]) for keys, _, _ in kept}):
+        if not os.path.exists(os.path.join(annotated, os.path.basename(name))):
+            raise Failure(f"annotation of {name} is missing from {annotated}")
+    command = ["verilator_coverage", "--write-info", os.path.join(args.out, "rtl.info"), filtered]
+    code, timed_out = run_tests.run_command(command, os.path.join(args.out, "info.log"), 600)
+    if code != 0 or timed_out:
+        raise Failure(f"lcov export failed, see {args.out}/info.log")
+
+    # Count per unit, a source point being covered when any instance reaches it
+    sources = {}
+    for keys, count, _ in kept:
+        source = (os.path.normpath(keys["f"]), int(keys["l"]), keys.get("n", ""),
+                  point_kind(keys), keys.get("o", ""), keys.get("page", "").split("/")[0])
+        sources[source] = sources.get(source, 0) + count
+    totals = collections.defaultdict(lambda: [0, 0])
+    for source, count in sources.items():
+        for unit in (unit_of(source[0]), "total"):
+            totals[(unit, source[3])][1] += 1
+            if count:
+                totals[(unit, source[3])][0] += 1
+    units = sorted({unit_of(name) for name in scope})
+    if not totals[("total", "line")][1] or not totals[("total", "branch")][1]:
+        raise Failure(f"{merged} holds no line or branch point of the RTL")
+
+    report = []
+    report.append(f"{'unit':<10} {'lines':>15} {'line %':>7} {'branches':>15} {'branch %':>8}")
+    for unit in units + ["total"]:
+        row = f"{unit:<10}"
+        if not any(totals[(unit, kind)][1] for kind in KINDS):
+            report.append(f"{row} no points, only continuous assignments and instances")
+            continue
+        for kind in KINDS:
+            hit, total = totals[(unit, kind)]
+            percent = 100.0 * hit / total if total else 100.0
+            row += f" {hit:>7} / {total:<5} {percent:>7.1f}"
+        report.append(row)
+    report.append(f"target     {args.target:.0f}% of lines and {args.target:.0f}% of branches, "
+                  f"{len(excluded)} points excluded by {args.exclusions}, "
+                  f"ranges without counters in {args.config}")
+
+    # Uncovered points by file and line
+    with open(os.path.join(args.out, "uncovered.txt"), "w") as handle:
+        for source in sorted(sources):
+            if not sources[source]:
+                handle.write(f"{source[0]}:{source[1]} {source[3]} {source[4]}\n")
+
+    # Cover points of the test plan, from the data and from the run logs
+    line_counts = set()
+    for name in passed:
+        counts, lines = parse_cover_lines(results[name][2])
+        line_counts.add(lines)
+        for label, count in counts.items():
+            cover[label] = cover.get(label, 0) + count
+    if len(line_counts) > 1:
+        raise Failure("some passing runs print no cover lines")
+    if not cover:
+        raise Failure("no cover point in the coverage data or the run logs")
+    unmet = [label for label, count in cover.items() if not count]
+    report.append(f"cover points: {len(cover) - len(unmet)} of {len(cover)} hit"
+                  + (f", never hit: {', '.join(unmet)}" if unmet else ""))
+    with open(os.path.join(args.out, "cover_points.txt"), "w") as handle:
+        for label, count in cover.items():
+            handle.write(f"{count:>10} {label}\n")
+
+    with open(os.path.join(args.out, "summary.txt"), "w") as handle:
+        handle.write("\n".join(report) + "\n")
+    for line in report:
+        say(line)
+    say(f"coverage: annotated sources in {annotated}, uncovered points in {args.out}/uncovered.txt")
+
+    below = [kind for kind in KINDS
+             if 100.0 * totals[("total", kind)][0] / max(1, totals[("total", kind)][1]) < args.target]
+    if below or unmet:
+        raise Failure("below target: " + ", ".join(
+            [f"{kind} coverage" for kind in below] + (["cover points"] if unmet else [])))
+    say("coverage: target met")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
