@@ -32,7 +32,7 @@ help:
 	@echo "targets: lint test elab mutants coverage formal synth pnr accuracy mutants-draw clean"
 	@echo "CI runs: make lint test elab mutants"
 
-ci: lint test elab mutants
+ci: lint test elab mutants coverage formal
 
 # Lint
 # Each shipped build is read by Verilator and by slang. A unit's top is the
