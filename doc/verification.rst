@@ -393,3 +393,380 @@ for its command). ``tb_chip`` reads ``events_a.txt``, ``events_b.txt``,
 Note that the monitors print their errors without the instance name, so
 you compare a printed beat with ``expected_a.txt`` and ``expected_b.txt``
 to tell which instance sent it.
+
+Formal proofs
+-------------
+
+SymbiYosys proves, at small sizes, the properties that simulation misses
+most easily in three units: that the compactor loses, duplicates and
+reorders no candidate, that the timing unit swaps, issues tokens and relocks
+exactly as :doc:`interface` states, and that a lane receiver takes only a
+valid header and delivers zero for a zeroed lane. Each proof has a harness
+in ``dv/formal/<name>/<name>_fv.sv`` that instantiates the unit unchanged,
+constrains its inputs with assumptions and compares it with a model written
+from the specification, using immediate assertions. Yosys reads the
+harnesses with its built-in slang front end.
+
+Proofs
+~~~~~~
+
+A bounded proof checks every input sequence up to its depth in clocks from
+the initial state. k-induction and PDR prove the property in every reachable
+state. The compactor and the bitonic levels hold no state beyond their own
+latency and are checked from an arbitrary initial state, so their bounded
+proofs cover every clock.
+
+======================== ===================== ================ ======== ===========
+Proof                    Unit                  Kind             Depth    Run time
+======================== ===================== ================ ======== ===========
+``sort_compact``         ``sfj_sort_compact``  Bounded          3        159-231 s
+``sort_bitonic_level``   ``sfj_sort_bitonic``  k-induction      2        3-5 s
+``ttc``                  ``sfj_ttc``           PDR, unbounded   none     765 s
+``rx_lane``              ``sfj_rx``            Bounded          40       283 s
+======================== ===================== ================ ======== ===========
+
+The run times come from one run of ``dv/formal/run_formal.py`` with every
+proof and test bug in parallel, on 8 cores that other jobs loaded to
+between 10 and 20, so they are upper figures. That run took about 17 minutes, and
+``ttc`` alone took most of it.
+
+``sort_compact`` runs in seven tasks. Each leaves twelve candidate positions
+of one size free and holds the others at zero, because the solver closed no
+proof over all 64 positions with a counting assumption of at most 12 or 16
+candidates within 10 minutes. Five tasks of size 0 take positions o, o+5,
+and so on up to o+55 for o from 0 to 4, size 1 takes positions 52 to 63,
+and size 2 takes the positions from 2. The window sums, flags and row group
+are free. The harness checks that every valid slot holds the record of a
+candidate (its sum, flags, row ``4*group + position/16`` and column
+``6 + position%16``), that valid slots come first in strictly increasing
+raster order, that every candidate is in a slot and that empty slots are
+zero. Together these show that each candidate appears exactly once, in
+raster order from slot 0, and that the number of valid slots equals the
+number of candidates. A reset at any clock is allowed.
+
+``sort_bitonic_level`` proves four levels of the sorter at their real size:
+level 1 (blocks of 2, empty jets cleared), level 7 (the merge of two halves
+of 8), level 8 (the level that drops the last four entries) and level 10
+(12 entries, slot index dropped). Each pair must leave in the order of its
+block on {valid, ET, inverted slot}. The proof does not show that the four
+dropped entries are never among the best 12, which depends on the levels
+before.
+
+``ttc`` runs with ``ORBIT_LEN`` held for the run at a value from 1 to 4,
+which keeps the crossing counter small. The model runs in pin time. A
+locking marker in clock M is phase 0 of crossing 0 and ``LOCKED`` is set
+from M+2. A swap happens at a marker that locks, or that is in phase 0 of
+crossing 0 while locked, when ``swap_enable`` is high in that clock and a
+request arrived by that clock, and ``SWAP_BUSY`` is then high from M+2 to
+M+49. A ``RESYNC`` acting in clock t (``s_resync`` at the unit) while
+locked, from M+2 on, ignores markers up to P+59 of the slot that contains
+t, and the next marker relocks. Slot s of every issued crossing leaves as a
+token in P+9+s with its slot, group, crossing number and swap bit, and no
+token leaves otherwise. The harness checks ``m_tok`` (without the spy
+fields, which come from the register block), ``m_swap_busy``,
+``m_swap_pending``, ``m_locked``, ``m_resyncing``, ``m_phase`` and
+``m_xnum`` against the model in every clock after the first reset. The same
+proof with any ``ORBIT_LEN`` up to 4,095 (task ``full``) did not converge
+within 20 minutes and is not run.
+
+``rx_lane`` drives ``sfj_rx`` from ``sfj_ttc`` as in the block, with a free
+orbit marker, ``RESYNC`` and ``ORBIT_LEN``, any word on lane 0, zero on the
+other lanes and playback off. The model follows the receiver input
+register. It enters a frame on the first word with ``8'hA5`` in bits 47:40
+and the expected crossing number in bits 11:0 while searching in phases 0
+to 6 and not inside a frame (or at a relock). Group s of the crossing must
+then be the word s+1 clocks after the header, and zero when the lane
+entered no frame, and the flags must report a missing header or a mismatch
+as the specification states. Depth 40 covers a lock, the data of the first
+crossings and their flags.
+
+Proofs that do not close
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two harnesses are kept for the sort unit and are not run by
+``make formal``, because the solver decides neither:
+
+* ``sort_merge`` checks that after every group ``sfj_sort_merge`` holds the
+  best 12 of its list and the sorted group, held entries first on equal
+  keys, sorted and with empty entries zero. The bitonic sorter is replaced
+  by a stand-in (``sort_bitonic_stub.sv``) that delivers any group sorted on
+  valid and ET. The first merge into a held list did not finish within 10
+  minutes, with a 14-bit or a 1-bit ET.
+* ``sort_bitonic`` checks the whole sorter against a rank model. It did not
+  finish within 15 minutes with a 1-bit ET.
+
+The order of the running list is still checked in simulation by
+``a_list_sorted`` in the sort unit's bound checker.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+These are deliberate test bugs. Each one is applied by
+``dv/formal/run_formal.py`` to a copy of the unit in
+``build/formal/bugs/<name>``, never to the product, and the proof must fail
+on the copy. ``dv/formal/test_bugs.tsv`` lists them. PDR reports the
+failure of ``ttc_busy_short`` but SymbiYosys cannot write its trace and
+ends in ERROR, so the runner counts an engine FAIL as a failed proof and
+that test bug leaves no trace.
+
+======================== ============================================ ============================== ========
+Bug                      Change in the copy                           Proof that fails               Run time
+======================== ============================================ ============================== ========
+``compact_short_prefix`` ``LEVELS`` of ``sfj_sort_compact`` is 5, so  ``sort_compact``, size 0,      86 s
+                         ranks count only the last 32 positions       positions from 0
+``level_direction``      A bitonic level orders its pairs by          ``sort_bitonic_level``,        5 s
+                         ``DISTANCE`` instead of ``BLOCK``            level 1
+``ttc_busy_short``       ``BUSY_LAST`` of ``sfj_ttc`` is 46, a        ``ttc``                        712 s
+                         47-clock busy window
+``rx_xnum_low_byte``     ``sfj_rx_lane`` compares only bits 7:0 of    ``rx_lane``                    43 s
+                         the crossing number
+======================== ============================================ ============================== ========
+
+Running the proofs
+~~~~~~~~~~~~~~~~~~
+
+``make formal`` runs ``dv/formal/run_formal.py``, which runs every proof of
+``dv/formal/proofs.tsv`` and every deliberate test bug in parallel. It
+prints a line as each one starts and ends and closes with
+``formal: N passed, N failed``. A proof passes only when SymbiYosys reports
+PASS, and a test bug passes only when its proof reports FAIL. An error, a
+time-out or an undecided proof fails, and so does a missing tool. Each run
+leaves its SymbiYosys folder and log under ``build/formal``, and a failed
+proof leaves its counterexample there as ``engine_0/trace.vcd``. You can
+run some of the proofs and test bugs by name:
+
+.. code-block:: sh
+
+   python3 dv/formal/run_formal.py --only ttc ttc_busy_short
+
+To run a harness that ``make formal`` leaves out, call SymbiYosys from the
+top of the repository:
+
+.. code-block:: sh
+
+   sby -f --prefix build/formal/sort_merge dv/formal/sort_merge/sort_merge.sby prove
+
+Coverage
+--------
+
+``make coverage`` measures the line and branch coverage of the RTL with
+Verilator. It builds ``tb_top`` from ``dv/tb/tb_sim.f`` once with
+``--coverage-line --coverage-user``, runs every test of
+``dv/tests/tests.txt`` that uses that top and file list, and merges the
+coverage data of the runs with ``verilator_coverage``. The unit tests and
+the two-instance tests have tops of their own and are not counted. A test on
+the known-issues list that fails is reported, and its data is left out of
+the merge. Any other failure, a time-out, a missing coverage file or an
+unparsed cover line fails the target.
+
+Only the files of ``rtl/sfj_top.f`` are measured. Counters are left out of
+the bound checkers, the macro models and the testbench at build time by
+``dv/coverage/coverage.vlt``. Verilator counts a line point for each block
+of statements and a branch point for each arm of an ``if``, a ``case`` or a
+conditional operator. Continuous assignments and instances carry no point,
+so ``sfj_top.v``, ``sfj_ram_sp.v`` and ``sfj_sort_bitonic.v`` have none. A
+point in a module with several instances is covered when any instance
+reaches it.
+
+The target is 90% of the line points and 90% of the branch points, each
+counted over the whole RTL, and a hit in every cover point of the test
+plan. The cover points are read from the ``tb: cover`` lines of the passing
+runs and summed over the tests, and covergroup bins and cover properties
+found in the coverage data are counted the same way.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` lists the excluded points by file and line
+range, each with its reason. The script refuses an entry without a reason
+or outside the RTL, and one that no longer excludes any point. Line ranges
+must be moved when their file changes.
+
+================================ ======= ===================================================
+Range                            Where   Reason
+================================ ======= ===================================================
+``sfj_rx_crc.v`` 20 to 63        data    ``crc_word``, ``data_taps`` and ``state_taps`` only set
+                                         parameters, so they run at elaboration
+``sfj_tx.v`` 114 to 126          data    ``crc_rows`` only sets ``CRC_ROWS``, so it runs at
+                                         elaboration
+``sfj_lmax_size.v`` 40 to 139    build   The index functions take only generate constants.
+                                         With counters in them, Verilator calls them in every
+                                         evaluation and a run is about twice as slow
+================================ ======= ===================================================
+
+Running coverage
+~~~~~~~~~~~~~~~~
+
+.. code-block:: sh
+
+   make coverage
+
+The build takes about 4 to 9 minutes and the runs about 5, depending on the
+load of the machine. The slowest run is ``counters_saturate``, which is
+787,572 clocks long. Because the counters make a run about three times
+slower, each time limit of the test list is multiplied by 3 in this build.
+You can rerun the tests and the report on the last build with
+``python3 scripts/coverage.py --reuse-build``.
+
+All outputs are placed in ``build/cov``:
+
+======================= ============================================================
+File                    Contents
+======================= ============================================================
+``summary.txt``         Line and branch figures per unit, the target and cover points
+``annotated/``          RTL sources annotated with the count of every point
+``uncovered.txt``       Every uncovered point by file, line and type
+``cover_points.txt``    Summed count of every cover point
+``rtl.dat``             Merged data of the RTL after the exclusions
+``rtl.info``            The same data in lcov format
+``data/``, ``tests/``   Coverage data and log of each run
+======================= ============================================================
+
+Results
+~~~~~~~
+
+Measured by ``make coverage`` on the test list with 34 top-level tests, in
+9 minutes 15 seconds on 8 cores.
+
+========== ================ ================
+Unit       Lines            Branches
+========== ================ ================
+sfj_cal    25 of 25         12 of 12
+sfj_cond   6 of 6           14 of 14
+sfj_csr    100 of 100       95 of 96
+sfj_lbuf   5 of 5           10 of 10
+sfj_lmax   7 of 7           6 of 6
+sfj_pu     58 of 58         20 of 20
+sfj_rx     27 of 27         54 of 54
+sfj_sat    8 of 8           8 of 8
+sfj_sort   18 of 18         14 of 14
+sfj_ttc    29 of 29         76 of 76
+sfj_tx     39 of 39         34 of 34
+sfj_win    6 of 6           2 of 2
+Total      328 of 328       345 of 346
+           (100.0%)         (99.7%)
+========== ================ ================
+
+All 37 cover points were hit. The branch that is not covered is the stop
+command of the spy playback while a slot is being played
+(``sfj_csr_spy.v`` line 424). A test that writes the stop command in beats 1
+to 10 of a played crossing reaches it.
+
+Mutation testing
+----------------
+
+``make mutants`` plants one-line faults in copies of the RTL and checks that
+the test named for each one fails. These are deliberate test bugs: each is
+applied to a copy under ``build/mutants/<id>``, never to the design.
+
+The faults are kept in ``dv/mutants/mutants.tsv``, one row each:
+
+========== ==================================================================
+Column     Content
+========== ==================================================================
+``id``     Mutant name, ``m001`` and up
+``unit``   Unit that holds the line
+``file``   RTL file
+``line``   Line number at the draw
+``old``    Text of the line at the draw
+``new``    Text of the line with the fault
+``kind``   ``control`` or ``data``
+``test``   Test of ``dv/tests/tests.txt`` that must fail
+``status`` ``drawn``, or ``equivalent`` or ``waived`` with a reason
+========== ==================================================================
+
+``scripts/mutants_draw.py`` draws the lines and picks each fault from a
+fixed list of operators. The table is committed before any run. A row
+leaves it only when its mutant does not build or its line is gone, and a
+later draw only adds rows.
+
+``scripts/mutants_run.py`` runs the rows of the units listed in
+``dv/mutants/units_enabled.txt``, which now lists all twelve units. It copies
+``rtl`` for each mutant, replaces the line (found by its exact text when it
+has moved), and runs the row's test in the four-state simulator. A mutant is
+killed when the test fails, which includes a failed assertion of the bound
+checkers and the testbench watchdog. A build error or a wall-clock time-out
+is no kill. A test on the known-issues list kills nothing. Rows marked
+``equivalent`` or ``waived`` are not run. The verdicts go to
+``build/mutants/results.tsv``, and the target fails unless every run mutant
+is killed.
+
+To run the mutants of one unit, list only that unit in a copy of the units
+file and pass it to the runner:
+
+.. code-block:: sh
+
+   python3 scripts/mutants_run.py --units my_units.txt --out build/mutants --jobs 8
+
+The runner needs the four-state simulator commands that ``tools/tools.mk``
+exports, so run it through ``make`` or export them first.
+
+Tests added for mutants
+~~~~~~~~~~~~~~~~~~~~~~~
+
+=============== ===== ==============================================================
+Test            Seed  Stimulus
+=============== ===== ==============================================================
+``shadow_hold`` 34    Masks, ``NOISE_THR`` 3 and ``PU_CAP`` 8 swapped in at the lock,
+                      with masked towers in rows 1 and 2 of the swapping crossing.
+                      A second set (other masks, ``NOISE_THR`` 1, ``PU_CAP`` 20) is
+                      written to the shadow copy after the busy window and held for
+                      an orbit of 16 crossings under jets on the masked towers of
+                      both sets, then swapped in at the next marker
+=============== ===== ==============================================================
+
+It checks that a shadow write reaches no stage before its swap and that the
+swapping crossing is conditioned with the new mask.
+
+Survivors of the trial run
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The trial run named a test for each row before the spy tests existed, and
+nine mutants survived it. Each was run again against the tests below.
+
+======== ============================= ============================================ ==================
+Mutant   Line                          Behaviour that the fault changes             Outcome
+======== ============================= ============================================ ==================
+``m005`` ``sfj_ttc.v`` lock clear      ``ORBIT_COUNT`` reads 1 after a lock         ``orbit_wrap``
+``m006`` ``sfj_cond.v`` mask copies    Active and shadow masks change places        ``shadow_hold``
+``m007`` ``sfj_cond.v`` tower pass     Mask and ``NOISE_THR`` are ignored           ``shadow_hold``
+``m017`` ``sfj_pu.v`` cap load         ``PU_CAP`` is loaded from the shadow copy    ``swap_enable``
+                                       at every crossing
+``m027`` ``sfj_tx.v`` idle token       Frame token is all ones between frames       Waived, see below
+``m028`` ``sfj_csr_spy_mem.v``         Captured output rows hold stale data, and    ``spy_apb``
+         write data                    APB writes to them lose the merge
+``m029`` ``sfj_csr_spy.v`` play beat   Playback stops after beat 0                  ``spy_orbit_wrap``
+``m030`` ``sfj_csr_spy_mem.v``         Bit 0 of every output memory read is 1       ``spy_apb``
+         read select
+``m031`` ``sfj_lmax_size.v`` pair      Two neighbour compares share one bit         ``core_halo``
+         base
+======== ============================= ============================================ ==================
+
+``m027`` changes ``frame_tok_reg`` only in clocks where ``m_out_valid`` is
+low. The register drives only the record and slot inputs of the spy
+capture, and the capture writes only while ``m_out_valid`` is high, so no
+output can change. It is waived on that reason until the sequential proof
+``dv/mutants/eqy/m027.sby`` closes. The proof reads ``sfj_top`` with every
+unit other than ``sfj_tx`` and ``sfj_csr`` as a black box, starts both
+copies from the same all-zero state and proves by induction to depth 20
+that every signal outside the spy record and slot path stays equal. A run
+of the proof found no difference in the first 11 clocks from that state and
+was stopped after 12 minutes, before the induction closed. You run it with:
+
+.. code-block:: sh
+
+   python3 dv/mutants/eqy/prove.py m027 --out build/mutants/eqy
+
+Results
+~~~~~~~
+
+``make mutants`` on the design as committed with
+``Shorten critical paths found by whole-instance synthesis`` killed 25 of
+the 30 mutants in 63 s on 8 cores. ``m027`` was not run (waived). Four
+rows were not run because their line no longer holds the drawn text:
+``m005`` (the lock clear of ``ORBIT_COUNT`` was realigned), ``m022`` and
+``m024`` (the calibration bin and the merge restart were rewritten), and
+``m028`` (its text now occurs twice in the file, on other lines). Against
+the RTL before that change all four were killed: ``m005`` by
+``orbit_wrap``, ``m022`` and ``m024`` by ``random``, ``m028`` by
+``spy_apb``.

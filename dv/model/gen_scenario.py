@@ -55,6 +55,9 @@ Scenarios and their named seeds:
                           crossings, MISM_CNT stopping at 65535 (K)
   spy_play_stop       32  STOP in the third crossing of an 8-crossing playback
   spy_undefined       33  spy memory reads of bytes never written since reset
+  shadow_hold         34  masks, NOISE_THR and PU_CAP swapped in at the lock,
+                          a second set held in the shadow copy for an orbit
+                          under jets on masked towers, then swapped in
 """
 
 import argparse
@@ -1498,6 +1501,56 @@ def scenario_counters_saturate(sc, crossings):
     sc.reads(sc.clock(end + 11), [MISM_CNT(0), MISM_CNT(27)])
 
 
+def mask_words(cells):
+    """MASK register values that mask the listed (row, column) towers."""
+    words = [0] * 35
+    for row, col in cells:
+        bit = LANES * row + col
+        words[bit // 32] |= 1 << (bit % 32)
+    return words
+
+
+def scenario_shadow_hold(sc, crossings):
+    orbit = 16
+    # Rows 1 and 2 lie in group 0, which the swapping crossing conditions in the loading clock
+    first_cells = [(1, 10), (2, 10), (2, 11), (20, 14), (30, 8)]
+    second_cells = [(10, 12), (20, 15), (33, 19)]
+    first_words = mask_words(first_cells)
+    second_words = mask_words(second_cells)
+    used = [w for w in range(35) if first_words[w] or second_words[w]]
+    first = [(ORBIT_LEN, orbit), (NOISE_THR, 3), (PU_CAP, 8)] + [(MASK(w), first_words[w]) for w in used]
+    second = [(NOISE_THR, 1), (PU_CAP, 20)] + [(MASK(w), second_words[w]) for w in used]
+    lock = slots_for(first)
+    sc.__init__(sc.name, SEEDS["shadow_hold"], lock + 3 * orbit + 4)
+    rng = sc.rng
+
+    # Swap the first set in at the lock
+    configure_at_lock(sc, first, lock)
+    sc.mark(lock)
+    sc.number(lock, orbit)
+    sc.swen(lock + 2, 0)
+    for k in range(lock, sc.slots):
+        et = pileup(rng, 2.0)
+        for row, col in first_cells + second_cells:
+            compact_jet(et, row, col, int(rng.integers(150, 700)), int(rng.integers(20, 90)))
+        sc.set_towers(k, pack(et))
+
+    # Hold a second set in the shadow copy for an orbit, written after the busy window
+    clock = sc.writes(sc.clock(lock + 5), second)
+    clock = sc.reads(sc.free(clock), [NOISE_THR, PU_CAP, MASK(used[0]), STATUS])
+    sc.note(lock + 5, "second set written to the shadow copy; the first stays active")
+    sc.mark(lock + orbit)
+    sc.note(lock + orbit, "expected marker, no swap pending")
+
+    # Swap the second set in at the next marker
+    sc.write(sc.clock(lock + orbit + 4), CTRL, SWAP_REQ)
+    sc.swen(lock + 2 * orbit - 2, 1)
+    sc.mark(lock + 2 * orbit)
+    sc.note(lock + 2 * orbit, "swap marker: the second set becomes active")
+    sc.swen(lock + 2 * orbit + 2, 0)
+    sc.read(sc.clock(lock + 2 * orbit + 6), STATUS)
+
+
 SCENARIOS = {
     "basic": scenario_basic,
     "random": scenario_random,
@@ -1532,6 +1585,7 @@ SCENARIOS = {
     "counters_saturate": scenario_counters_saturate,
     "spy_play_stop": scenario_spy_play_stop,
     "spy_undefined": scenario_spy_undefined,
+    "shadow_hold": scenario_shadow_hold,
 }
 SEEDS = {name: number for number, name in enumerate(SCENARIOS, 1)}
 
