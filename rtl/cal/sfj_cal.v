@@ -36,37 +36,41 @@ module sfj_cal (
   localparam integer UW = `SFJ_ETSUB_W;
   localparam integer PRODUCT_W = UW + CW;
   localparam integer ROW_W = PRODUCT_W;
-  localparam integer POOL = 3 * CW - 4;
+  localparam integer PART_ROWS = 4;
+  localparam integer PART_STEPS = CW - PART_ROWS;
+  localparam integer POOL = CW + 2 * PART_STEPS;
+  localparam integer LAST_POOL = 3 * PART_ROWS - 4;
   localparam integer SHIFT = `SFJ_PU_FRAC + `SFJ_COEF_FRAC - 1;
   localparam integer ETF_W = `SFJ_JET_ET_W;
   localparam integer HIGH_W = PRODUCT_W - SHIFT;
   localparam integer SLOTS = NS * NSLOT;
   localparam integer ROUND_W = HIGH_W + 1;
+  localparam integer ADD_W = SHIFT + 1;
 
   // Active configuration
-  reg  [      EDGE_BITS-1:0] edge_reg;
-  reg  [      COEF_BITS-1:0] coef_reg;
-  wire                       cfg_load;
+  reg  [            EDGE_BITS-1:0] edge_reg;
+  reg  [            COEF_BITS-1:0] coef_reg;
+  wire                             cfg_load;
 
   // Pipeline
-  reg  [             TW-1:0] select_tok_reg;
-  reg  [             TW-1:0] part_tok_reg;
-  reg  [             TW-1:0] product_tok_reg;
-  reg  [             TW-1:0] tok_reg;
-  reg  [   NS*ROW_COEFS-1:0] row_coef;
-  reg  [   NS*ROW_COEFS-1:0] row_coef_reg;
-  reg  [  SLOTS*ET_BINS-1:0] bin_reg;
-  reg  [       SLOTS*UW-1:0] etsub_reg;
-  reg  [    SLOTS*TAG_W-1:0] select_tag_reg;
-  reg  [    SLOTS*ROW_W-1:0] sum_row_reg;
-  reg  [    SLOTS*ROW_W-1:0] carry_row_reg;
-  reg  [    SLOTS*TAG_W-1:0] part_tag_reg;
-  reg  [SLOTS*(SHIFT+1)-1:0] fraction_reg;
-  reg  [   SLOTS*HIGH_W-1:0] sum_high_reg;
-  reg  [   SLOTS*HIGH_W-1:0] carry_high_reg;
-  reg  [    SLOTS*TAG_W-1:0] product_tag_reg;
-  wire [       SLOTS*JW-1:0] jet_next;
-  reg  [       SLOTS*JW-1:0] jet_reg;
+  reg  [                   TW-1:0] select_tok_reg;
+  reg  [                   TW-1:0] part_tok_reg;
+  reg  [                   TW-1:0] product_tok_reg;
+  reg  [                   TW-1:0] tok_reg;
+  reg  [         NS*ROW_COEFS-1:0] row_coef;
+  reg  [         NS*ROW_COEFS-1:0] row_coef_reg;
+  reg  [        SLOTS*ET_BINS-1:0] bin_reg;
+  reg  [             SLOTS*UW-1:0] etsub_reg;
+  reg  [          SLOTS*TAG_W-1:0] select_tag_reg;
+  reg  [SLOTS*PART_ROWS*ROW_W-1:0] part_row_reg;
+  reg  [          SLOTS*TAG_W-1:0] part_tag_reg;
+  reg  [                SLOTS-1:0] carry_in_reg;
+  reg  [                SLOTS-1:0] round_up_reg;
+  reg  [         SLOTS*HIGH_W-1:0] sum_high_reg;
+  reg  [         SLOTS*HIGH_W-1:0] carry_high_reg;
+  reg  [          SLOTS*TAG_W-1:0] product_tag_reg;
+  wire [             SLOTS*JW-1:0] jet_next;
+  reg  [             SLOTS*JW-1:0] jet_reg;
 
   // Compare with a parallel prefix borrow
   // The synthesis maps a plain comparison to a ripple chain, which leaves
@@ -94,29 +98,29 @@ module sfj_cal (
   endfunction
 
   // Add with a parallel prefix carry
-  function [ROUND_W-1:0] prefix_add;
-    input [ROUND_W-1:0] first;
-    input [ROUND_W-1:0] second;
+  function [ADD_W-1:0] prefix_add;
+    input [ADD_W-1:0] first;
+    input [ADD_W-1:0] second;
     input carry_in;
     integer distance;
     integer bit_index;
-    reg [ROUND_W-1:0] half_sum;
-    reg [ROUND_W-1:0] carry_generate;
-    reg [ROUND_W-1:0] carry_propagate;
+    reg [ADD_W-1:0] half_sum;
+    reg [ADD_W-1:0] carry_generate;
+    reg [ADD_W-1:0] carry_propagate;
     begin
       half_sum = first ^ second;
       carry_generate = first & second;
       carry_propagate = half_sum;
       carry_generate[0] = carry_generate[0] | (carry_propagate[0] & carry_in);
-      for (distance = 1; distance < ROUND_W; distance = distance * 2) begin
-        for (bit_index = ROUND_W - 1; bit_index >= distance; bit_index = bit_index - 1) begin
+      for (distance = 1; distance < ADD_W; distance = distance * 2) begin
+        for (bit_index = ADD_W - 1; bit_index >= distance; bit_index = bit_index - 1) begin
           carry_generate[bit_index] = carry_generate[bit_index] |
               (carry_propagate[bit_index] & carry_generate[bit_index-distance]);
           carry_propagate[bit_index] = carry_propagate[bit_index] &
               carry_propagate[bit_index-distance];
         end
       end
-      prefix_add = half_sum ^ {carry_generate[ROUND_W-2:0], carry_in};
+      prefix_add = half_sum ^ {carry_generate[ADD_W-2:0], carry_in};
     end
   endfunction
 
@@ -202,13 +206,12 @@ module sfj_cal (
         end
       end
 
-      // Reduce the partial products to two rows
-      // Carry-save adders take three rows into two with no carry chain, so
-      // the coefficient pick fits in front of them and the only full
-      // addition waits for the next clock.
+      // Reduce the partial products to four rows
+      // Carry-save adders take three rows into two with no carry chain. The
+      // last two steps wait for the next clock, because the coefficient pick
+      // drives every partial product and leaves too little time for them.
       wire [UW-1:0] etsub;
-      reg [ROW_W-1:0] sum_row;
-      reg [ROW_W-1:0] carry_row;
+      reg [PART_ROWS*ROW_W-1:0] part_row;
       assign etsub = etsub_reg[i*UW+:UW];
 
       always @* begin : reduce
@@ -221,7 +224,7 @@ module sfj_cal (
         for (k = 0; k < CW; k = k + 1) begin
           pool[k*ROW_W+:ROW_W] = coef[k] ? ({{CW{1'b0}}, etsub} << k) : {ROW_W{1'b0}};
         end
-        for (k = 0; k < CW - 2; k = k + 1) begin
+        for (k = 0; k < PART_STEPS; k = k + 1) begin
           first = pool[(3*k)*ROW_W+:ROW_W];
           second = pool[(3*k+1)*ROW_W+:ROW_W];
           third = pool[(3*k+2)*ROW_W+:ROW_W];
@@ -232,52 +235,84 @@ module sfj_cal (
             1'b0
           };
         end
-        sum_row   = pool[(POOL-2)*ROW_W+:ROW_W];
-        carry_row = pool[(POOL-1)*ROW_W+:ROW_W];
+        part_row = pool[(3*PART_STEPS)*ROW_W+:PART_ROWS*ROW_W];
       end
 
       always @(posedge clk) begin
-        sum_row_reg[i*ROW_W+:ROW_W]   <= sum_row;
-        carry_row_reg[i*ROW_W+:ROW_W] <= carry_row;
+        part_row_reg[i*PART_ROWS*ROW_W+:PART_ROWS*ROW_W] <= part_row;
+      end
+
+      // Finish the reduction to two rows
+      reg [ROW_W-1:0] sum_row;
+      reg [ROW_W-1:0] carry_row;
+
+      always @* begin : finish
+        integer k;
+        reg [LAST_POOL*ROW_W-1:0] pool;
+        reg [ROW_W-1:0] first;
+        reg [ROW_W-1:0] second;
+        reg [ROW_W-1:0] third;
+        pool = {(LAST_POOL * ROW_W) {1'b0}};
+        pool[0+:PART_ROWS*ROW_W] = part_row_reg[i*PART_ROWS*ROW_W+:PART_ROWS*ROW_W];
+        for (k = 0; k < PART_ROWS - 2; k = k + 1) begin
+          first = pool[(3*k)*ROW_W+:ROW_W];
+          second = pool[(3*k+1)*ROW_W+:ROW_W];
+          third = pool[(3*k+2)*ROW_W+:ROW_W];
+          pool[(PART_ROWS+2*k)*ROW_W+:ROW_W] = first ^ second ^ third;
+          pool[(PART_ROWS+2*k+1)*ROW_W+:ROW_W] = {
+            (first[ROW_W-2:0] & second[ROW_W-2:0]) | (first[ROW_W-2:0] & third[ROW_W-2:0]) |
+                (second[ROW_W-2:0] & third[ROW_W-2:0]),
+            1'b0
+          };
+        end
+        sum_row   = pool[(LAST_POOL-2)*ROW_W+:ROW_W];
+        carry_row = pool[(LAST_POOL-1)*ROW_W+:ROW_W];
       end
 
       // Add the fraction bits of the two rows
+      wire [ADD_W-1:0] fraction;
+      wire             odd;
+      assign fraction = prefix_add({1'b0, sum_row[SHIFT-1:0]}, {1'b0, carry_row[SHIFT-1:0]}, 1'b0);
+
+      // Decide the rounding increment
+      // The tie case needs the parity of the integer part, which is the XOR
+      // of the lowest bits and the carry from the fraction.
+      assign odd = sum_row[SHIFT] ^ carry_row[SHIFT] ^ fraction[SHIFT];
+
       always @(posedge clk) begin
-        fraction_reg[i*(SHIFT+1)+:SHIFT+1] <= {1'b0, sum_row_reg[i*ROW_W+:SHIFT]} +
-            {1'b0, carry_row_reg[i*ROW_W+:SHIFT]};
-        sum_high_reg[i*HIGH_W+:HIGH_W] <= sum_row_reg[i*ROW_W+SHIFT+:HIGH_W];
-        carry_high_reg[i*HIGH_W+:HIGH_W] <= carry_row_reg[i*ROW_W+SHIFT+:HIGH_W];
+        carry_in_reg[i] <= fraction[SHIFT];
+        round_up_reg[i] <= fraction[SHIFT-1] & (odd | (|fraction[SHIFT-2:0]));
+        sum_high_reg[i*HIGH_W+:HIGH_W] <= sum_row[SHIFT+:HIGH_W];
+        carry_high_reg[i*HIGH_W+:HIGH_W] <= carry_row[SHIFT+:HIGH_W];
       end
 
       // Round to nearest even and saturate
-      // The rounding increment joins the addition of the integer bits. Its
-      // tie case needs the parity of the integer part, which is the XOR of
-      // the lowest bits and the carry from the fraction.
-      wire [   SHIFT:0] fraction;
+      // The rounding increment joins the addition of the integer bits.
       wire [HIGH_W-1:0] sum_high;
       wire [HIGH_W-1:0] carry_high;
       wire              carry_in;
-      wire              odd;
       wire              round_up;
       wire [HIGH_W-1:0] round_sum;
       wire [HIGH_W-1:0] round_carry;
-      wire [  HIGH_W:0] rounded;
+      wire [ ADD_W-1:0] round_first;
+      wire [ ADD_W-1:0] round_second;
+      wire [ ADD_W-1:0] rounded;
       wire              overflow;
       wire [ ETF_W-1:0] etf;
       wire [ TAG_W-1:0] tag;
-      assign fraction = fraction_reg[i*(SHIFT+1)+:SHIFT+1];
       assign sum_high = sum_high_reg[i*HIGH_W+:HIGH_W];
       assign carry_high = carry_high_reg[i*HIGH_W+:HIGH_W];
-      assign carry_in = fraction[SHIFT];
-      assign odd = sum_high[0] ^ carry_high[0] ^ carry_in;
-      assign round_up = fraction[SHIFT-1] & (odd | (|fraction[SHIFT-2:0]));
+      assign carry_in = carry_in_reg[i];
+      assign round_up = round_up_reg[i];
 
       // Fold the rounding increment in with one carry-save adder
       assign round_sum = sum_high ^ carry_high ^ {{(HIGH_W - 1) {1'b0}}, round_up};
       assign round_carry = (sum_high & carry_high) |
           ((sum_high | carry_high) & {{(HIGH_W - 1) {1'b0}}, round_up});
-      assign rounded = prefix_add({1'b0, round_sum}, {round_carry, 1'b0}, carry_in);
-      assign overflow = |rounded[HIGH_W:ETF_W];
+      assign round_first = {{(ADD_W - HIGH_W) {1'b0}}, round_sum};
+      assign round_second = {{(ADD_W - ROUND_W) {1'b0}}, round_carry, 1'b0};
+      assign rounded = prefix_add(round_first, round_second, carry_in);
+      assign overflow = |rounded[ADD_W-1:ETF_W];
       assign etf = overflow ? `SFJ_JET_ET_MAX : rounded[ETF_W-1:0];
       assign tag = product_tag_reg[i*TAG_W+:TAG_W];
       assign jet_next[i*JW+:JW] = tag[`SFJ_JET_VALID] ?
