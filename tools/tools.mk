@@ -107,3 +107,35 @@ pnr-%: rtl/%.f
 	@cd $(PNR_DIR)/$*/eq && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 \
 		|| { tail -5 eqcheck.log; echo "pnr: $* routed netlist not proved equal"; exit 1; }
 	@grep -h 'Verdict' $(PNR_DIR)/$*/eq/eqcheck.log | sed 's/^.*Verdict/Verdict/'
+
+# Netlist simulation
+# The netlist of make synth runs one test of dv/gate/tests.txt in poppy with
+# the platform's RVT cell models, the macro models and the top-level
+# testbench, with every flop starting at X. The RTL checkers are left out
+# because they name RTL internals. -nospecify drops the cells' specify
+# blocks, whose delays and limits are all zero, and makes the run about four
+# times faster. dv/gate/gate_sim.f reads build/gatesim/netlist.f, so
+# GATESIM_DIR stays there.
+GATESIM_DIR := $(BUILD)/gatesim
+GATESIM_TEST ?= basic
+GATESIM_THREADS ?= 2
+ASAP7_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+ASAP7_CELL_MODELS := $(wildcard $(ASAP7_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v)
+
+.PHONY: gatesim
+
+gatesim:
+	@test -f $(SYNTH_DIR)/$(TOP).v || { echo "gatesim: no netlist $(SYNTH_DIR)/$(TOP).v, run make synth first"; exit 1; }
+	@stale=$$(find $(call filelist_files,$(TOP_FILELIST)) -newer $(SYNTH_DIR)/$(TOP).v | head -1); \
+	test -z "$$stale" || { echo "gatesim: $$stale is newer than the netlist, run make synth again"; exit 1; }
+	@test "$(words $(ASAP7_CELL_MODELS))" = 5 || { echo "gatesim: expected 5 RVT cell model files in $(ASAP7_CELL_DIR)"; exit 1; }
+	@rm -rf $(GATESIM_DIR) && mkdir -p $(GATESIM_DIR)
+	@{ echo $(SYNTH_DIR)/$(TOP).v; for model in $(ASAP7_CELL_MODELS); do echo "-v $$model"; done; } > $(GATESIM_DIR)/netlist.f
+	@echo "gatesim: $(SYNTH_DIR)/$(TOP).v with $(words $(ASAP7_CELL_MODELS)) cell model files, from X"
+	@SIM4_ELAB_CMD='$(POPPY) elab -nospecify --timescale 1ns/1ps --build-threads $(GATESIM_THREADS) -f {filelist} --top {top}' \
+	SIM4_CMD='$(POPPY) sim -nospecify --timescale 1ns/1ps --threads $(GATESIM_THREADS) --build-threads $(GATESIM_THREADS) -f {filelist} --top {top} --seed {seed}' \
+	SIM4_RANDOM_START='' \
+		$(PYTHON) scripts/run_tests.py --tests dv/gate/tests.txt --known '' --only $(GATESIM_TEST) --sim fourstate \
+		--out $(GATESIM_DIR) --jobs 1 || true
+	@$(PYTHON) dv/gate/check_gate.py --top $(TOP) --netlist $(SYNTH_DIR)/$(TOP).v \
+		--log $(GATESIM_DIR)/$(GATESIM_TEST)/fourstate.log --results $(GATESIM_DIR)/results.tsv --test $(GATESIM_TEST)
