@@ -507,9 +507,20 @@ header, crossing and CRC checks. Nothing is recorded during playback.
 Reset
 -----
 
-While ``rst_n`` is low the block ignores lane words and orbit markers,
-keeps ``m_out_valid`` low and completes no APB transfer (``s_apb_pready``
-stays low). After reset the block is unlocked, every register holds its
+Reset is synchronous and every output leaves from a register. Let r be
+the first clock in which ``rst_n`` is low. In clock r the outputs still
+show what the block computed before it. From clock r+1 until ``rst_n`` is
+high again, ``m_out_valid``, ``m_out_first`` and ``s_apb_pready`` are low
+and ``m_out_data`` is zero, and while ``rst_n`` is low the block ignores
+lane words and orbit markers. A frame whose beat j is on the pins in clock
+r is cut after that beat: beats 0 to j leave in clocks r-j to r, and no
+later beat of it is sent, so a reset first sampled in beat 11 leaves the
+whole frame. No frame is sent for a crossing whose beat 0 would come after
+clock r. An APB transfer that would complete after clock r ends without a
+response and has no effect. A transfer can still complete in clock r, but
+the reset in the same clock edge overrides what a write would change.
+
+After reset the block is unlocked, every register holds its
 reset value, the active configuration equals the shadow reset values, and
 the spy is idle with no valid slot and undefined memory contents. An APB
 transfer whose setup phase is in the first clock after reset completes

@@ -76,8 +76,13 @@ time order, a frame before a response of the same clock:
 ``R c data err``
    The next APB transfer completes in clock c. data is ``PRDATA`` in 8 hex
    digits, or ``xxxxxxxx`` for a write. err is ``PSLVERR``. A spy memory
-   access with its setup phase in clock s completes in s+3, also when it is
-   refused.
+   access with its setup phase in clock s completes in s+3 when it is
+   accepted and in s+1 when it is refused.
+
+``C c n b0 ... b(n-1)``
+   A frame whose beat 0 is sampled in clock c and that a reset first
+   sampled in clock c+n-1 cuts after n beats (1 to 11). Only the beats that
+   leave are listed.
 
 A nibble written as ``x`` is not checked. The model writes it only where
 the specification gives no exact clock for an update, and a comment line
@@ -148,9 +153,9 @@ Cases the model refuses
 
 The model stops with an error instead of guessing in these cases:
 
-* a reset that starts while a frame is on the output, because the
-  expected file cannot list a cut frame;
-* an APB transfer whose setup or completion falls in reset;
+* an APB transfer whose setup phase falls in reset, or whose completion is
+  due in the first clock of a reset (a transfer whose completion would come
+  later in the reset gets no response);
 * an ``ARM`` that would be accepted while locked, unless its setup phase is
   in phase 8, because the first recorded crossing would depend on how the
   block decides it;
@@ -208,6 +213,10 @@ Scenario                Content
 ``orbit_wrap``          Orbits of 5, 7, 1 and 4095 crossings
 ``resync``              ``RESYNC`` acting in each phase, with and without a swap
 ``reset_mid``           Resets with crossings in flight, first-clock accesses
+``reset_frame``         Resets first sampled in several beats of an output frame
+``reset_spy``           Resets while the spy is armed, triggered and playing back
+``reset_apb``           Resets that cut spy memory accesses, idle and in traffic
+``reset_config``        A reset after a swap, the reset configuration afterwards
 ``registers``           Reset values, strobes, errors, clears meeting events
 ``accuracy``            10,000 crossings for the ET accuracy target
 ``review_*``            The worked cases of the design review

@@ -77,9 +77,35 @@ It also checks these rules on its own, without the model:
 * Registers below ``0x8000`` answer with no wait state, and every word of
   the spy memories with exactly two.
 
-A frame cut by a reset is accepted only when its last beat is in the first
-clock of the reset. A frame cut by the end of the run is not compared. The
-model does not generate events that cut a frame by reset.
+A frame cut by the end of the run is not compared.
+
+Reset
+~~~~~
+
+The outputs leave from registers with a synchronous reset, so in the clock
+in which ``rst_n`` is first sampled low (clock r) the pins still show what
+was computed before the reset. The model and the monitor read the Reset
+section of :doc:`interface` this way:
+
+* A frame whose beat j is on the pins in clock r is cut after beat j. Beats
+  0 to j leave in clocks r-j to r, ``m_out_valid`` is low from clock r+1,
+  and no later beat of that frame appears. A reset first sampled in beat 11
+  leaves the whole frame.
+* Every crossing whose beat 0 would come after clock r is dropped, and its
+  frame never appears. The first frame after the reset belongs to a
+  crossing issued after the next lock, 37 clocks after its nominal trailer.
+* From clock r+1 to the last clock of the reset, ``m_out_valid``,
+  ``m_out_first`` and ``s_apb_pready`` are low.
+* A transfer whose completion would come after clock r ends without a
+  response, and the reset undoes its effect. A completion due in clock r
+  itself can still be seen in that clock. The model refuses that case, and
+  the monitor accepts it only with the exact wait states of the address.
+
+The model lists a cut frame as a ``C`` record that holds only the beats
+that leave. The monitor compares them bit for bit and also checks the cut
+on its own from ``rst_n``, so it fails on a listed whole frame that a reset
+cuts, on a cut frame that goes on past clock r, and on one that stops
+before it.
 
 The run ends with ``TEST PASSED <name>`` only when no check failed, every
 expected record was consumed and at least one record matched. Otherwise it
@@ -98,8 +124,9 @@ start with ``tb: cover``. They count the stimulus (lane skew 0 to 6, skew
 drops, slips, wrong header and trailer markers, bad CRCs, lanes off,
 markers in each phase, resets in traffic, APB reads and writes, ``RESYNC``
 and ``SWAP_REQ`` writes, ``swap_enable`` changes) and what the monitor saw
-(back-to-back frames, orbit wraps, relocks, ``PSLVERR``, wait states and
-accesses in the first clock after a reset).
+(back-to-back frames, orbit wraps, relocks, ``PSLVERR``, wait states,
+accesses in the first clock after a reset and frames cut by reset). A run
+with cut frames also prints how many were cut after each beat.
 
 Running the tests
 -----------------
@@ -161,7 +188,9 @@ Event and expected files
 ------------------------
 
 The formats of the event file and the expected file are given in
-:doc:`model`. The testbench reads every record of both and fails on a line
+:doc:`model`. Besides ``F`` and ``R`` records, the expected file can hold
+``C c n b0 ... b(n-1)``, a frame whose beat 0 is in clock c and that a reset
+cuts after n beats (1 to 11), with the n beats that leave. The testbench reads every record of both and fails on a line
 that it cannot parse. It drives clock c of the event file so that the
 design samples the inputs at rising edge c, and it compares the outputs
 sampled at the same edge with the expected file.
@@ -201,6 +230,20 @@ Test                    Seed  Stimulus
                               clock after reset
 ``registers``           19    Reset values, strobes, read-only and unmapped addresses,
                               ``ORBIT_LEN`` 0, ``CNT_CLEAR`` and ``LAT_CLEAR`` meeting events
+``reset_frame``         35    Resets first sampled in beats 0, 1, 5, 6, 10 and 11 of an
+                              output frame, of 1 to 6 clocks, each followed by a marker and
+                              an APB access in the first clock after it; registers written
+                              before a reset read back their reset values
+``reset_spy``           36    Resets while the spy is armed, triggered before the ring
+                              froze, and playing back; a spy access in the first clock after
+                              each (``SPY_STATUS``, an accepted memory read, a refused
+                              ``STOP``) and live lanes after the relock
+``reset_apb``           37    Spy memory reads and writes whose access phase a reset cuts,
+                              unlocked with idle lanes and under traffic, and an access in
+                              the first clock after each reset
+``reset_config``        38    A configuration swapped in at the lock, then a reset in
+                              traffic; frames after the relock use the reset configuration
+                              and the shadow registers read their reset values
 ``review_lone_tower``   21    A lone tower of 1023 at row 20, column 12
 ``review_eta_edge``     22    A tower of 200 at row 0 over pileup, seed threshold 20
 ``review_badcrc_reach`` 23    A bad CRC on lane 14 beside a jet at column 12
@@ -218,6 +261,15 @@ Test                    Seed  Stimulus
 ``full_occupancy``      3     10,000 consecutive busy crossings, latency target
 ``accuracy``            20    10,000 crossings for the ET accuracy target
 ======================= ===== ============================================================
+
+Each reset test was run once against a model with a deliberately wrong
+expectation (a cut frame one beat shorter or longer, a spy that stays
+playing or busy after reset, a cut transfer that still answers, an active
+configuration kept through reset), and each of those runs failed. In the
+four-state simulator ``reset_frame``, ``reset_apb`` and ``reset_config``
+fail on bound checker assertions of the design in the clocks right after a
+short reset in traffic, although every frame and response matches. They
+are on the known-issues list, and they pass in Verilator.
 
 Features and risks
 ------------------
@@ -248,8 +300,14 @@ Resync in every phase, markers in the drain          ``resync``,                
                                                      ``review_resync``
 Configuration swap and ``swap_enable``               ``swap_enable``, ``swap_badcrc``      swap requests, swap_enable changes
 Shadow writes in the busy window                     ``swap_badcrc``                       ``PSLVERR``
-Reset in traffic, access and marker right after      ``reset_mid``                         resets in traffic, first-clock
+Reset in traffic, access and marker right after      ``reset_mid``, ``reset_frame``        resets in traffic, first-clock
                                                                                            accesses
+Reset while a frame is on the pins (cut frame)       ``reset_frame``, ``reset_spy``,       frames cut by reset, monitor
+                                                     ``reset_apb``                         reset checks
+Registers and spy idle after reset                   ``reset_frame``, ``reset_spy``
+Reset during spy capture and playback                ``reset_spy``
+APB transfer cut by reset                            ``reset_apb``                         monitor reset checks
+Active configuration after reset                     ``reset_config``
 Register map, strobes, errors, counter clears        ``registers``, ``lane_errors``        ``PSLVERR``
 Output frame CRC and unused bits                     every test                            monitor format check
 Unknown values on outputs                            every test in the four-state          monitor X check

@@ -58,6 +58,21 @@ Scenarios and their named seeds:
   shadow_hold         34  masks, NOISE_THR and PU_CAP swapped in at the lock,
                           a second set held in the shadow copy for an orbit
                           under jets on masked towers, then swapped in
+  reset_frame         35  resets first sampled in beats 0, 1, 5, 6, 10 and 11
+                          of an output frame, one to six clocks long, with a
+                          marker and an APB access in the first clock after
+                          each; registers written before a reset read back
+                          their reset values
+  reset_spy           36  resets while the spy is armed, triggered before the
+                          ring froze, and playing back, with a spy access in
+                          the first clock after each and live lanes after
+  reset_apb           37  spy memory reads and writes whose access phase is
+                          cut by a reset, unlocked and idle or under
+                          traffic, and an access in the first clock after
+  reset_config        38  a configuration swapped in at the lock, then a reset
+                          in traffic: frames after the relock use the reset
+                          configuration and the shadow copy reads its reset
+                          values
 """
 
 import argparse
@@ -1551,6 +1566,235 @@ def scenario_shadow_hold(sc, crossings):
     sc.read(sc.clock(lock + 2 * orbit + 6), STATUS)
 
 
+# Reset scenarios
+
+def reset_physics(sc, first_slot=0):
+    """A few jets over pileup in every slot, rows and columns spread."""
+    rng = sc.rng
+    for k in range(first_slot, sc.slots):
+        et = pileup(rng, 0.8)
+        for _ in range(rng.integers(1, 4)):
+            gaussian_jet(et, rng, rng.uniform(0, 39), rng.uniform(4, 23), rng.uniform(60, 900), rng.uniform(0.6, 1.2))
+        sc.set_towers(k, pack(et))
+
+
+def grid_mark(sc, clock, text):
+    """Orbit marker in an absolute clock; returns the first slot of crossing 0."""
+    slot, phase = sc.events.locate(clock)
+    sc.mark(slot, phase)
+    sc.note(slot, text)
+    return sc.follow(clock, sc.slots)
+
+
+def align_end(sc, grid):
+    """Lengthen the end of the file so that no frame of the grid straddles it."""
+    events = sc.events
+    events.end += (grid - events.clocks) % 12
+
+
+def grid_reset(sc, clock, count, text):
+    """Reset for count clocks from an absolute clock; returns the first clock after it.
+
+    A transfer whose access phase the reset cuts keeps the bus only up to the reset.
+    """
+    for index, (setup, taken) in enumerate(sc.apb_setups):
+        if setup < clock < setup + taken:
+            sc.apb_setups[index] = (setup, clock - setup)
+    slot, phase = sc.events.locate(clock)
+    sc.reset_at(slot, phase, count)
+    sc.note(slot, text)
+    return clock + count
+
+
+def scenario_reset_frame(sc, crossings):
+    # Beat of the frame on the pins when reset is first sampled, reset length,
+    # a register written before the reset and the first-clock access after it
+    cases = [
+        (0, 1, (ORBIT_LEN, 3000), ("R", ORBIT_LEN)),
+        (1, 4, (SEED_THR(1), 25), ("R", SEED_THR(1))),
+        (5, 1, (SPY_CTRL, spy_ctrl(3, xnum=7)), ("R", SPY_CTRL)),
+        (11, 4, None, ("R", MARKER_ERRORS)),
+        (0, 6, None, ("R", LATENCY)),
+        (1, 1, None, ("W", SEED_THR(0))),
+        (5, 5, None, ("R", STATUS)),
+        (11, 1, None, ("R", CROSSING)),
+        (10, 2, None, ("R", 0x0000)),
+        (6, 3, (SUM_THR(2), 77), ("R", SUM_THR(2))),
+    ]
+    episode_slots = 12
+    lock = 2
+    sc.__init__(sc.name, SEEDS["reset_frame"], lock + episode_slots * len(cases) + 10)
+    reset_physics(sc)
+    grid = sc.clock(lock)
+    grid_mark(sc, grid, "first lock")
+
+    for beat, length, before, access in cases:
+        # Traffic of this epoch: a register write, a LATENCY read once frames leave
+        if before:
+            sc.write(grid + 12 + 3, *before)
+        sc.read(grid + 48 + 12 * 2 + 6, LATENCY)
+        if access[1] == MARKER_ERRORS:
+            slot, phase = sc.events.locate(grid + 12 * 2 + 5)
+            sc.mark(slot, phase)
+            sc.note(slot, "misplaced marker, counted before the reset")
+            sc.read(grid + 12 * 4 + 3, MARKER_ERRORS)
+
+        # Reset in the given beat of the frame of crossing 6
+        reset = grid + 12 * 6 + 48 + beat
+        restart = grid_reset(sc, reset, length,
+                             f"reset for {length} clocks from beat {beat} of the frame of crossing 6")
+
+        # Marker and APB access in the first clock after reset
+        grid_mark(sc, restart, "relock in the first clock after reset")
+        kind, addr = access
+        if kind == "R":
+            sc.read(restart, addr)
+        else:
+            sc.write(restart, addr, 20)
+            sc.read(restart + 4, addr)
+        if addr == STATUS:
+            sc.read(restart + 8, STATUS)
+        grid = restart
+    sc.read(grid + 48 + 12 * 3 + 5, LATENCY)
+    sc.read(grid + 48 + 12 * 3 + 9, STATUS)
+    align_end(sc, grid)
+
+
+def scenario_reset_spy(sc, crossings):
+    episode_slots = 50
+    lock = 2
+    sc.__init__(sc.name, SEEDS["reset_spy"], lock + 3 * episode_slots + 10)
+    reset_physics(sc)
+    grid = sc.clock(lock)
+    first = grid_mark(sc, grid, "first lock")
+
+    def issue(n):
+        return grid + 12 * n
+
+    # Armed, no trigger yet: STATUS in the first clock after reset
+    sc.write(issue(1) + 2, SPY_CTRL, spy_ctrl(8, xnum=3000))
+    sc.write(issue(2) + 8, SPY_CMD, ARM)
+    sc.read(issue(5) + 2, SPY_STATUS)
+    restart = grid_reset(sc, issue(8) + 4, 2, "reset while the spy is armed")
+    sc.read(restart, SPY_STATUS)
+    first = grid_mark(sc, restart, "relock in the first clock after reset")
+    grid = restart
+    sc.read(issue(0) + 4, SPY_TAG(0))
+    sc.read(issue(0) + 8, SPY_CTRL)
+    sc.read(issue(1) + 3, SPY_STATUS)
+
+    # Triggered on crossing 6 with count 8, reset before the ring froze: an
+    # accepted spy memory read in the first clock after reset, where the
+    # triggered spy would refuse it
+    sc.write(issue(2) + 2, SPY_CTRL, spy_ctrl(8, xnum=6))
+    sc.write(issue(2) + 8, SPY_CMD, ARM)
+    sc.read(issue(6) + 45, SPY_STATUS)
+    restart = grid_reset(sc, issue(10) + 7, 3, "reset while triggered, before the ring froze")
+    sc.read(restart, SPY_IN(36, 5))
+    first = grid_mark(sc, restart, "relock in the first clock after reset")
+    grid = restart
+    sc.read(issue(1), SPY_STATUS)
+    sc.read(issue(1) + 4, SPY_TAG(3))
+    sc.read(issue(1) + 8, SPY_TAG(7))
+
+    # Ring of crossings 5 to 12 in slots 1 to 7 and 0, played at crossings 30
+    # to 37; reset in the fifth played crossing, while the frame of the first leaves
+    sc.write(issue(3) + 2, SPY_CTRL, spy_ctrl(8, xnum=5))
+    sc.write(issue(3) + 8, SPY_CMD, ARM)
+    sc.read(issue(19) + 2, SPY_STATUS)
+    sc.write(issue(19) + 6, SPY_PLAY, spy_play(1, 8, 30))
+    sc.write(issue(20) + 4, SPY_CMD, PLAY)
+    sc.read(issue(31) + 2, SPY_STATUS)
+    restart = grid_reset(sc, issue(34) + 7, 4, "reset in playback, in beat 7 of the frame of the first played crossing")
+    sc.write(restart, SPY_CMD, STOP)
+    sc.note(sc.events.locate(restart)[0], "STOP in the first clock after reset: refused, nothing plays")
+    live = grid_mark(sc, restart, "relock in the first clock after reset; the live lanes send again")
+    spy_lanes_idle(sc, first + 28, live - 1)
+    grid = restart
+    sc.read(issue(0) + 5, SPY_STATUS)
+    sc.read(issue(0) + 9, SPY_PLAY)
+    sc.read(issue(5) + 3, SPY_STATUS)
+    align_end(sc, grid)
+
+
+def scenario_reset_apb(sc, crossings):
+    lock = 20
+    sc.__init__(sc.name, SEEDS["reset_apb"], lock + 40)
+    reset_physics(sc, lock)
+    spy_lanes_idle(sc, 0, lock - 2)
+
+    # Unlocked and idle: a memory read cut in its first access clock, a
+    # memory write cut in its second
+    setup = sc.clock(1, 2)
+    sc.read(setup, SPY_IN(3, 7))
+    restart = grid_reset(sc, setup + 1, 1, "one-clock reset in the access phase of a spy memory read")
+    sc.read(restart, SPY_OUT(2, 1))
+    setup = sc.clock(3, 5)
+    sc.write(setup, SPY_IN(40, 0), 0x12345678)
+    restart = grid_reset(sc, setup + 2, 3, "reset in the second access clock of a spy memory write")
+    sc.read(restart, STATUS)
+    setup = sc.clock(5, 1)
+    sc.write(setup, SPY_OUT(90, 6), 0xCAFEF00D, 0x6)
+    restart = grid_reset(sc, setup + 1, 5, "reset in the first access clock of a spy memory write")
+    sc.write(restart, SPY_OUT(90, 6), 0x89ABCDEF, 0x9)
+    sc.read(restart + 20, SPY_OUT(90, 6))
+
+    # Locked with traffic
+    grid = sc.clock(lock)
+    grid_mark(sc, grid, "lock")
+    setup = grid + 12 * 6 + 3
+    sc.read(setup, SPY_OUT(5, 4))
+    restart = grid_reset(sc, setup + 2, 2, "reset in the access phase of a spy memory read under traffic")
+    sc.write(restart, SPY_IN(7, 41), 0x0BADBEEF)
+    grid_mark(sc, restart + 1, "relock one clock after the end of reset")
+    sc.read(restart + 20, SPY_IN(7, 41))
+    grid = restart + 1
+    setup = grid + 12 * 7 + 9
+    sc.write(setup, SPY_IN(7, 41), 0x55AA55AA, 0x3)
+    restart = grid_reset(sc, setup + 1, 1, "one-clock reset in the access phase of a spy memory write under traffic")
+    sc.read(restart, SPY_IN(7, 41))
+    grid_mark(sc, restart, "relock in the first clock after reset")
+    sc.read(restart + 12 * 5 + 4, LATENCY)
+    align_end(sc, restart)
+
+
+def scenario_reset_config(sc, crossings):
+    mask_cells = [(12, 9), (20, 14), (27, 17)]
+    words = mask_words(mask_cells)
+    pairs = [(NOISE_THR, 3), (PU_CAP, 12), (SEED_THR(0), 40), (SEED_THR(1), 30), (SEED_THR(2), 20),
+             (SUM_THR(0), 100), (SUM_THR(1), 200), (CNT_THR(0, 0), 50), (CNT_THR(1, 2), 400),
+             (CNT_THR(2, 3), 900), (ET_EDGE(0, 0), 150), (ET_EDGE(1, 0), 300), (ET_EDGE(2, 3), 800)]
+    pairs += [(MASK(w), words[w]) for w in range(35) if words[w]]
+    rng_seed = SEEDS["reset_config"]
+    pairs += [(COEF(s, eta, b), 0x300 + 0x40 * s + 0x10 * b) for s in range(3) for eta in (3, 5, 6) for b in range(2)]
+    lock = slots_for(pairs)
+    sc.__init__(sc.name, rng_seed, lock + 30)
+    rng = sc.rng
+    for k in range(lock, sc.slots):
+        et = pileup(rng, 1.5)
+        for row, col in mask_cells:
+            compact_jet(et, row, col, int(rng.integers(40, 300)), int(rng.integers(5, 25)))
+        gaussian_jet(et, rng, rng.uniform(2, 37), rng.uniform(6, 21), rng.uniform(40, 600), 0.8)
+        sc.set_towers(k, pack(et))
+
+    # Configuration swapped in at the lock
+    configure_at_lock(sc, pairs, lock)
+    grid = sc.clock(lock)
+    grid_mark(sc, grid, "lock, configuration swapped in")
+    sc.swen(lock + 2, 0)
+
+    # Reset after the busy window, relock with swap_enable high and no request
+    restart = grid_reset(sc, grid + 12 * 9 + 4, 2, "reset in traffic, the swapped configuration active")
+    sc.read(restart, SEED_THR(0))
+    grid_mark(sc, restart, "relock with swap_enable high and no swap pending")
+    slot = sc.events.locate(restart)[0]
+    sc.swen(slot - 1, 1)
+    sc.swen(slot + 1, 0)
+    sc.reads(restart + 4, [NOISE_THR, PU_CAP, MASK(min(w for w in range(35) if words[w])), COEF(1, 5, 1),
+                           ET_EDGE(2, 3), STATUS])
+    align_end(sc, restart)
+
+
 SCENARIOS = {
     "basic": scenario_basic,
     "random": scenario_random,
@@ -1586,6 +1830,10 @@ SCENARIOS = {
     "spy_play_stop": scenario_spy_play_stop,
     "spy_undefined": scenario_spy_undefined,
     "shadow_hold": scenario_shadow_hold,
+    "reset_frame": scenario_reset_frame,
+    "reset_spy": scenario_reset_spy,
+    "reset_apb": scenario_reset_apb,
+    "reset_config": scenario_reset_config,
 }
 SEEDS = {name: number for number, name in enumerate(SCENARIOS, 1)}
 

@@ -32,6 +32,7 @@ TABLE_MODULUS = 1 << 17
 NOMINAL_TRAILER = 11
 FIRST_BEAT = 48
 LAST_BEAT = 59
+FRAME_BEATS = 12
 RESYNC_IGNORE = 59
 SWAP_BUSY_FIRST = 2
 SWAP_BUSY_LAST = 49
@@ -412,8 +413,11 @@ class Spy:
 
     # Playback
 
-    def playback(self, start, xnum, words, receivers):
-        """Drive the ring in place of the lanes for the crossing issued in clock start."""
+    def playback(self, start, xnum, words, receivers, reset):
+        """Drive the ring in place of the lanes for the crossing issued in clock start.
+
+        reset is the clock in which the next reset starts and playback ends.
+        """
         if self.cancelled is not None and self.cancelled[1] == xnum and start <= self.cancelled[0] + 2:
             raise Ambiguous(f"STOP acting in clock {self.cancelled[0]} meets the start crossing issued "
                             f"in clock {start}")
@@ -426,7 +430,7 @@ class Spy:
             self.play_wait = None
             if (receivers.busy_until > start).any():
                 raise Ambiguous(f"a live lane frame runs into the first played crossing in clock {start}")
-            if words[start - SPY_BEATS : start + SPY_BEATS * (len(self.play_queue) + 1)].any():
+            if words[start - SPY_BEATS : min(reset, start + SPY_BEATS * (len(self.play_queue) + 1))].any():
                 raise Ambiguous(f"live lanes send around the playback that starts in clock {start}")
         if not self.play_queue:
             return
@@ -443,7 +447,7 @@ class Spy:
                 self._end_play(start - SPY_BEATS)
             return
         slot = self.play_queue.pop(0)
-        for k in range(SPY_BEATS):
+        for k in range(min(SPY_BEATS, reset - start)):
             row = self.row_value("in", SPY_BEATS * slot + k, start)
             words[start + k] = [(row >> (48 * lane)) & 0xFFFFFFFFFFFF for lane in range(LANES)]
         self.played.append((start, slot, self._row_source(slot, start)))
@@ -550,7 +554,7 @@ def words_to_bytes(words, width):
 
 
 class Crossing:
-    __slots__ = ("index", "start", "xnum", "config", "dropped")
+    __slots__ = ("index", "start", "xnum", "config", "dropped", "beats")
 
     def __init__(self, index, start, xnum, config):
         self.index = index
@@ -558,6 +562,8 @@ class Crossing:
         self.xnum = xnum
         self.config = config
         self.dropped = False
+        # Beats sent before a reset cut the frame
+        self.beats = FRAME_BEATS
 
 
 class Receivers:
@@ -617,6 +623,8 @@ class Model:
         self.checks = {}
         self.cnt_clears_all = []
         self.beyond_end = self.streams.clocks
+        low = self.streams.rst_low
+        self.reset_starts = (np.flatnonzero(low[1:] & ~low[:-1]) + 1).tolist()
 
     # Control: timing frame, swap, registers
 
@@ -652,18 +660,24 @@ class Model:
         self.receivers.reset()
 
     def _reset_start(self, clock):
+        # Outputs come from registers with a synchronous reset, so the beat of
+        # the first reset clock still leaves and the frame stops after it
         for crossing in self.crossings:
             beat0 = crossing.start + FIRST_BEAT
             if crossing.dropped or beat0 > clock:
                 crossing.dropped = True
             elif beat0 + 11 >= clock:
-                raise Ambiguous(f"reset in clock {clock} cuts the frame that starts in clock {beat0}; "
-                                "the expected-frame format cannot list a cut frame")
+                crossing.beats = clock - beat0 + 1
         if getattr(self, "ctrl_due", None):
             raise Ambiguous(f"reset in clock {clock} meets a CTRL write that has not acted")
         if getattr(self, "snapshot_at", None) is not None:
             raise Ambiguous(f"reset in clock {clock} meets a swap in progress")
         self._reset_state(clock)
+
+    def _next_reset(self, clock):
+        """First clock at or after clock in which a reset starts."""
+        position = bisect.bisect_left(self.reset_starts, clock)
+        return self.reset_starts[position] if position < len(self.reset_starts) else len(self.streams.rst_low)
 
     def _status_change(self, clock, bit, value):
         self.status_changes.append((clock, bit, value))
@@ -688,7 +702,7 @@ class Model:
         self.frame_starts.append(clock)
         spy = self.spy
         if spy.playing:
-            spy.playback(clock, self.xnum, self.streams.words, self.receivers)
+            spy.playback(clock, self.xnum, self.streams.words, self.receivers, self._next_reset(clock))
         self.receivers.receive(index, clock, self.xnum)
         if spy.state in (SPY_ARMED, SPY_TRIGGERED):
             spy.record(index, clock, self.xnum, *self._spy_input(index))
@@ -802,8 +816,8 @@ class Model:
             if previous is not None and setup <= previous:
                 raise ValueError(f"APB transfer in clock {setup} starts before the previous one has completed")
             transfers[setup] = transfer
-            previous = setup + 1 + self._wait_states(transfer)
-        completions = {setup + 1 + w for setup, t in transfers.items() for w in range(self._wait_states(t) + 1)}
+            # A reset in the access phase ends the transfer
+            previous = min(setup + 1 + self._wait_states(transfer), self._next_reset(setup + 1))
 
         in_reset = True
         self._reset_state(0)
@@ -814,8 +828,8 @@ class Model:
                 if not in_reset:
                     self._reset_start(clock)
                 in_reset = True
-                if clock in transfers or clock in completions:
-                    raise Ambiguous(f"APB transfer meets reset in clock {clock}")
+                if clock in transfers:
+                    raise Ambiguous(f"APB transfer with its setup phase in reset in clock {clock}")
                 continue
             if in_reset:
                 in_reset = False
@@ -832,6 +846,7 @@ class Model:
                 self._marker(clock)
             if clock in transfers:
                 self._apb(transfers[clock])
+                self._cut_by_reset(clock)
             if self.snapshot_at == clock:
                 self.configs[self.active] = Config(self.shadow)
                 self.snapshot_at = None
@@ -850,6 +865,27 @@ class Model:
             raise Ambiguous("the file ends inside a swap")
 
     # APB
+
+    def _cut_by_reset(self, setup):
+        """Drop the response of a transfer whose access phase meets a reset.
+
+        PREADY comes from a register, so a completion due in the first reset
+        clock would still be seen there; the model refuses that case. A reset
+        that starts earlier ends the transfer without a response, and the
+        reset undoes its effect.
+        """
+        done = self.responses[-1][0]
+        reset = self._next_reset(setup + 1)
+        if reset > done:
+            return
+        if reset == done:
+            raise Ambiguous(f"APB transfer set up in clock {setup} is due to complete in clock {done}, "
+                            "the first clock of a reset")
+        self.responses.pop()
+        position = len(self.responses)
+        for pending in (self.deferred, self.spy_deferred):
+            if pending and pending[-1][0] == position:
+                pending.pop()
 
     def _respond(self, clock, data, error, note=None):
         self.responses.append([clock, data, error, note])
@@ -1317,8 +1353,14 @@ class Model:
     def write_expect(self, path, source):
         records = []
         for crossing, frame in zip(self.live, self.out):
-            beats = " ".join("".join(f"{int(frame[b, lane]):016x}" for lane in (3, 2, 1, 0)) for b in range(12))
-            records.append((crossing.start + FIRST_BEAT, 0, f"F {crossing.start + FIRST_BEAT} {beats}", None))
+            beat0 = crossing.start + FIRST_BEAT
+            beats = " ".join("".join(f"{int(frame[b, lane]):016x}" for lane in (3, 2, 1, 0))
+                             for b in range(crossing.beats))
+            if crossing.beats == FRAME_BEATS:
+                records.append((beat0, 0, f"F {beat0} {beats}", None))
+            else:
+                records.append((beat0, 0, f"C {beat0} {crossing.beats} {beats}",
+                                f"frame cut by the reset in clock {beat0 + crossing.beats - 1}"))
         for clock, data, error, note in self.responses:
             if data is None:
                 text = "xxxxxxxx"
@@ -1330,7 +1372,9 @@ class Model:
         records.sort(key=lambda r: (r[0], r[1]))
         with open(path, "w") as out:
             out.write("sfj-expect 1\n")
-            out.write(f"# from {os.path.basename(source)}: {len(self.live)} frames, {len(self.responses)} APB responses\n")
+            cut = sum(c.beats != FRAME_BEATS for c in self.live)
+            out.write(f"# from {os.path.basename(source)}: {len(self.live)} frames ({cut} cut by reset), "
+                      f"{len(self.responses)} APB responses\n")
             for clock, order, text, note in records:
                 if note:
                     out.write(f"# {note}\n")

@@ -30,6 +30,7 @@ module tb_out_monitor
   // Expected records
   int unsigned expect_frame_clock[$];
   bit [BEATS*OUT_W-1:0] expect_frame_data[$];
+  int expect_frame_beats[$];
   int unsigned expect_response_clock[$];
   bit [31:0] expect_response_data[$];
   bit [31:0] expect_response_mask[$];
@@ -47,11 +48,13 @@ module tb_out_monitor
   bit [OUT_W-1:0] frame_beats[BEATS];
   bit frame_listed;
   bit [BEATS*OUT_W-1:0] frame_expected;
+  int frame_expected_beats;
   int received_file = 0;
 
   // Results
   int unsigned errors = 0;
   int unsigned frames_cut = 0;
+  int unsigned frames_cut_listed = 0;
   int unsigned unknown_clocks = 0;
   int latency_min = 1 << 30;
   int latency_max = -1;
@@ -86,6 +89,7 @@ module tb_out_monitor
   int unsigned cover_slave_error = 0;
   int unsigned cover_wait_states = 0;
   int unsigned cover_first_clock_access = 0;
+  int unsigned cover_cut_beat[BEATS] = '{default: 0};
   int unsigned last_frame_clock = 0;
   int unsigned reset_end_clock = 0;
   bit ever_locked = 0;
@@ -152,6 +156,7 @@ module tb_out_monitor
     string data_text;
     int unsigned record_clock;
     int error_flag;
+    int beat_total;
     bit [OUT_W-1:0] beat[BEATS];
     bit [BEATS*OUT_W-1:0] packed_beats;
     bit ok;
@@ -185,6 +190,25 @@ module tb_out_monitor
           packed_beats[OUT_W*index+:OUT_W] = beat[index];
         expect_frame_clock.push_back(record_clock);
         expect_frame_data.push_back(packed_beats);
+        expect_frame_beats.push_back(BEATS);
+      end else if (keyword == "C") begin
+        // A frame cut by reset lists only the beats sent before the cut. Pad
+        // the line to 11 beats, because simulators count a scan that runs
+        // past the end of a line differently.
+        count = $sscanf({line, " 0 0 0 0 0 0 0 0 0 0 0"}, "C %d %d %h %h %h %h %h %h %h %h %h %h %h",
+                        record_clock, beat_total, beat[0], beat[1], beat[2], beat[3], beat[4],
+                        beat[5], beat[6], beat[7], beat[8], beat[9], beat[10]);
+        if (beat_total < 1 || beat_total >= BEATS || count != 13
+            || count_words(line) != beat_total + 3) begin
+          fail($sformatf("%s:%0d: unparsed cut frame record", path, number));
+          continue;
+        end
+        packed_beats = '0;
+        for (int index = 0; index < beat_total; index++)
+          packed_beats[OUT_W*index+:OUT_W] = beat[index];
+        expect_frame_clock.push_back(record_clock);
+        expect_frame_data.push_back(packed_beats);
+        expect_frame_beats.push_back(beat_total);
       end else if (keyword == "R") begin
         count = $sscanf(line, "R %d %s %d", record_clock, data_text, error_flag);
         expect_response_mask.push_back(hex_mask(data_text, ok));
@@ -202,9 +226,34 @@ module tb_out_monitor
     end
     $fclose(file);
     records_total = expect_frame_clock.size() + expect_response_clock.size();
-    $display("tb: %s: %0d frames and %0d register responses expected", path,
-             expect_frame_clock.size(), expect_response_clock.size());
+    $display("tb: %s: %0d frames (%0d cut by reset) and %0d register responses expected", path,
+             expect_frame_clock.size(), expect_frame_beats.size() - count_whole(),
+             expect_response_clock.size());
   endtask
+
+  function automatic int count_words(input string text);
+    int words = 0;
+    bit inside_word = 0;
+    byte character;
+    for (int index = 0; index < text.len(); index++) begin
+      character = text.getc(index);
+      if (character == " " || character == "\t" || character == "\n" || character == "\r")
+        inside_word = 0;
+      else if (!inside_word) begin
+        inside_word = 1;
+        words++;
+      end
+    end
+    return words;
+  endfunction
+
+  function automatic int count_whole();
+    int whole = 0;
+    foreach (expect_frame_beats[index])
+      if (expect_frame_beats[index] == BEATS)
+        whole++;
+    return whole;
+  endfunction
 
   task automatic open_received(input string path);
     received_file = $fopen(path, "w");
@@ -300,6 +349,22 @@ module tb_out_monitor
       apb_setup_clock = clock;
       apb_setup_addr = paddr;
     end
+    // Outputs leave from registers, so only the first reset clock can still
+    // show a completion that was due in it
+    if (psel && penable && pready === 1'b1 && !rst_n) begin
+      waits = apb_in_transfer ? clock - apb_setup_clock - 1 : 0;
+      if (apb_in_transfer && clock == reset_start
+          && waits == (spy_memory(apb_setup_addr) && !pslverr ? SPY_WAIT_STATES : 0))
+        $display("tb: clock %0d: transfer set up in clock %0d completed in the first clock of reset",
+                 clock, apb_setup_clock);
+      else
+        fail($sformatf("PREADY completed a transfer of %04h in reset, %0d clocks after its setup",
+                       apb_setup_addr, clock - apb_setup_clock));
+      apb_in_transfer = 0;
+      return;
+    end
+    if (!rst_n)
+      apb_in_transfer = 0;
     if (!(psel && penable && pready === 1'b1 && rst_n))
       return;
 
@@ -419,6 +484,7 @@ module tb_out_monitor
     if (expect_frame_clock.size() != 0 && expect_frame_clock[0] == clock) begin
       frame_listed = 1;
       frame_expected = expect_frame_data[0];
+      frame_expected_beats = expect_frame_beats[0];
       drop_frame();
     end
 
@@ -474,23 +540,35 @@ module tb_out_monitor
   task automatic drop_frame();
     void'(expect_frame_clock.pop_front());
     void'(expect_frame_data.pop_front());
+    void'(expect_frame_beats.pop_front());
     records_consumed++;
   endtask
 
   task automatic end_frame(input bit at_end);
     bit cut_by_reset;
+    int cut_beats;
+    int listed_beats;
     string line;
-    cut_by_reset = reset_recorded && reset_start >= frame_start && reset_start < frame_start + BEATS;
-    if (beat_count < BEATS) begin
-      if (!(cut_by_reset && beat_count == reset_start - frame_start + 1) && !at_end)
-        fail($sformatf("frame at %0d ended after %0d beats", frame_start, beat_count));
-      else if (at_end)
-        $display("tb: frame at %0d cut after %0d beats by the end of the events", frame_start,
-                 beat_count);
-      else
-        $display("tb: frame at %0d cut after %0d beats by reset", frame_start, beat_count);
+
+    // A reset first sampled in beat j of a frame lets beats 0 to j leave
+    cut_by_reset = reset_recorded && reset_start >= frame_start && reset_start < frame_start + BEATS - 1;
+    cut_beats = cut_by_reset ? reset_start - frame_start + 1 : BEATS;
+    if (at_end && beat_count < BEATS) begin
+      $display("tb: frame at %0d cut after %0d beats by the end of the events", frame_start, beat_count);
       frames_cut++;
-    end else begin
+    end else if (beat_count != cut_beats) begin
+      if (cut_by_reset)
+        fail($sformatf("frame at %0d has %0d beats, the reset in clock %0d lets exactly %0d leave",
+                       frame_start, beat_count, reset_start, cut_beats));
+      else
+        fail($sformatf("frame at %0d ended after %0d beats", frame_start, beat_count));
+    end else if (cut_by_reset) begin
+      $display("tb: frame at %0d cut after %0d beats by the reset in clock %0d", frame_start,
+               beat_count, reset_start);
+      frames_cut++;
+      cover_cut_beat[beat_count-1]++;
+    end
+    if (beat_count == BEATS) begin
       check_format(frame_start);
       if (received_file != 0) begin
         line = $sformatf("F %0d", frame_start);
@@ -499,11 +577,19 @@ module tb_out_monitor
         $fdisplay(received_file, "%s", line);
       end
     end
+
+    // Compare with the expected file
     if (!frame_listed) begin
-      if (beat_count == BEATS)
-        fail($sformatf("frame at %0d is not listed", frame_start));
+      if (!at_end)
+        fail($sformatf("frame at %0d with %0d beats is not listed", frame_start, beat_count));
     end else begin
-      for (int beat = 0; beat < beat_count; beat++)
+      listed_beats = frame_expected_beats;
+      if (beat_count != listed_beats && !(at_end && beat_count < listed_beats)) begin
+        fail($sformatf("frame at %0d has %0d beats, %0d are listed", frame_start, beat_count,
+                       listed_beats));
+        frame_listed = 0;
+      end
+      for (int beat = 0; beat < beat_count && beat < listed_beats; beat++)
         if (frame_beats[beat] != frame_expected[OUT_W*beat+:OUT_W]) begin
           fail($sformatf("frame at %0d beat %0d differs\n  expected %064h\n  seen     %064h",
                          frame_start, beat, frame_expected[OUT_W*beat+:OUT_W], frame_beats[beat]));
@@ -512,6 +598,8 @@ module tb_out_monitor
       if (frame_listed) begin
         frames_matched++;
         frame_missed = 0;
+        if (listed_beats < BEATS)
+          frames_cut_listed++;
       end
     end
     in_frame = 0;
@@ -560,6 +648,12 @@ module tb_out_monitor
     end
 
     track_timing();
+
+    // Check the pins that reset holds low after its first clock
+    if (!rst_n && reset_applied && clock != reset_start
+        && (m_out_valid === 1'b1 || m_out_first === 1'b1 || pready === 1'b1))
+      fail($sformatf("clock %0d of the reset from clock %0d: valid %b first %b pready %b", clock - reset_start,
+                     reset_start, m_out_valid, m_out_first, pready));
     if (rst_n && !rst_previous)
       reset_end_clock = clock;
     rst_previous = rst_n;

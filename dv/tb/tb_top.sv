@@ -532,8 +532,15 @@ module tb_top;
 
     $display("tb: %0d slots, %0d lane frames, %0d register transfers, %0d orbit markers, %0d resets",
              slot_count, u_lanes.frames_built, u_apb.transfers, mark_count, reset_count);
-    $display("tb: %0d frames matched, %0d cut by reset or the end, %0d responses matched",
-             u_monitor.frames_matched, u_monitor.frames_cut, u_monitor.responses_matched);
+    $display("tb: %0d frames matched (%0d of them cut by reset), %0d cut by reset or the end, %0d responses matched",
+             u_monitor.frames_matched, u_monitor.frames_cut_listed, u_monitor.frames_cut,
+             u_monitor.responses_matched);
+    if (u_monitor.frames_cut != 0)
+      $display("tb: frames cut by reset after beat 0-10: %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+               u_monitor.cover_cut_beat[0], u_monitor.cover_cut_beat[1], u_monitor.cover_cut_beat[2],
+               u_monitor.cover_cut_beat[3], u_monitor.cover_cut_beat[4], u_monitor.cover_cut_beat[5],
+               u_monitor.cover_cut_beat[6], u_monitor.cover_cut_beat[7], u_monitor.cover_cut_beat[8],
+               u_monitor.cover_cut_beat[9], u_monitor.cover_cut_beat[10]);
     if (u_monitor.latency_count != 0)
       $display("tb: latency %0d to %0d clocks from nominal trailer to beat 0 over %0d frames (specification %0d, target at most 40), measured by make %s",
                u_monitor.latency_min, u_monitor.latency_max, u_monitor.latency_count, LATENCY,
@@ -550,10 +557,10 @@ module tb_top;
     $display("tb: cover resets in traffic %0d, APB reads %0d, writes %0d, resync writes %0d, swap requests %0d, swap_enable changes %0d",
              cover_reset_mid, cover_apb_read, cover_apb_write, cover_resync_write,
              cover_swap_request, cover_swap_enable_change);
-    $display("tb: cover frames back to back %0d, orbit wraps %0d, relocks %0d, PSLVERR %0d, spy wait states %0d, first-clock accesses after reset %0d",
+    $display("tb: cover frames back to back %0d, orbit wraps %0d, relocks %0d, PSLVERR %0d, spy wait states %0d, first-clock accesses after reset %0d, frames cut by reset %0d",
              u_monitor.cover_back_to_back, u_monitor.cover_wrap, u_monitor.cover_relock,
              u_monitor.cover_slave_error, u_monitor.cover_wait_states,
-             u_monitor.cover_first_clock_access);
+             u_monitor.cover_first_clock_access, u_monitor.frames_cut_listed);
     if (u_monitor.records_consumed != u_monitor.records_total) begin
       $display("ERROR: tb: %0d of %0d expected records consumed", u_monitor.records_consumed,
                u_monitor.records_total);
