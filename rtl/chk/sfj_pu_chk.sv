@@ -48,6 +48,14 @@ module sfj_pu_chk (
     cmp_valid |-> s_tok[`SFJ_TOK_GVALID] == (cmp_slot >= FIRST_GROUP_SLOT) &&
       (!s_tok[`SFJ_TOK_GVALID] || s_tok[`SFJ_TOK_GROUP] == cmp_slot - FIRST_GROUP_SLOT));
 
+  // Check that a slot without a group comes ahead of group 0
+  a_cond_gap_before_group0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_cond_tok[`SFJ_TOK_GVALID] && s_cond_tok[`SFJ_TOK_GROUP] == 4'd0 |->
+      !$past(
+      s_cond_tok[`SFJ_TOK_GVALID]
+  ));
+
   // Check that each pileup meets its own group
   a_pile_meets_group :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -29,58 +29,65 @@ module sfj_pu (
   localparam integer FRAC = `SFJ_PU_FRAC;
   localparam integer RW = `SFJ_ROW_W;
   localparam integer GROUP_W = 4;
-  localparam integer LAST_ROW = `SFJ_ROWS - 1;
   localparam integer GROUP_ET_W = `SFJ_GROUP_TOWERS * ETW;
   // Clocks from the cond tap to the row densities, the entry register and sfj_pu_row
   localparam integer ROW_DEPTH = 6;
   localparam integer PILES = NS * ROWS;
   localparam integer CEIL_W = UW - FRAC + 1;
   localparam integer SUMW = `SFJ_SUM_W;
+  localparam integer HIGH_W = PW - FRAC;
+  localparam integer LOW_W = FRAC + 4;
+  localparam integer LOCAL_HIGH_W = LOCAL_W - FRAC;
 
   // Cond tap and active cap
-  reg  [  GROUP_ET_W-1:0] et_reg;
-  reg  [         ETW-1:0] cap_reg;
-  wire                    cap_load;
+  reg  [       GROUP_ET_W-1:0] et_reg;
+  reg  [              ETW-1:0] cap_reg;
+  wire                         cap_load;
 
   // Densities
-  reg  [          TW-1:0] row_tok_reg   [0:ROW_DEPTH-1];
-  wire [  ROWS*RHO_W-1:0] rho;
+  reg  [               TW-1:0] row_tok_reg      [0:ROW_DEPTH-1];
+  wire [       ROWS*RHO_W-1:0] rho;
 
   // Prefix
-  reg  [          TW-1:0] pair_tok_reg;
-  reg  [      PAIR_W-1:0] pair01_reg;
-  reg  [      PAIR_W-1:0] pair23_reg;
-  reg  [       RHO_W-1:0] rho0_reg;
-  reg  [       RHO_W-1:0] rho2_reg;
-  reg  [          TW-1:0] local_tok_reg;
-  reg  [ROWS*LOCAL_W-1:0] local_reg;
-  wire                    restart;
-  wire [          PW-1:0] base;
-  reg  [          TW-1:0] new_tok_reg;
-  reg  [     ROWS*PW-1:0] new_reg;
-  reg  [     ROWS*PW-1:0] new_next;
-  reg  [          TW-1:0] mid_tok_reg;
-  reg  [       PILES-1:0] clip_reg;
-  reg  [       PILES-1:0] empty_reg;
-  reg  [     ROWS*PW-1:0] mid_reg;
-  reg  [     ROWS*PW-1:0] old_reg;
-  reg  [          PW-1:0] oldest_reg;
+  reg  [               TW-1:0] pair_tok_reg;
+  reg  [           PAIR_W-1:0] pair01_reg;
+  reg  [           PAIR_W-1:0] pair23_reg;
+  reg  [            RHO_W-1:0] rho0_reg;
+  reg  [            RHO_W-1:0] rho2_reg;
+  reg  [               TW-1:0] local_tok_reg;
+  reg  [     ROWS*LOCAL_W-1:0] local_next;
+  reg  [     ROWS*LOCAL_W-1:0] local_reg;
+  wire                         restart_next;
+  reg                          restart_reg;
+  wire [               PW-1:0] base;
+  reg  [               TW-1:0] new_tok_reg;
+  reg  [          ROWS*PW-1:0] new_reg;
+  reg  [          ROWS*PW-1:0] new_next;
+  reg  [             ROWS-1:0] carry_next;
+  reg  [             ROWS-1:0] carry_reg;
+  reg  [ROWS*LOCAL_HIGH_W-1:0] local_high_next;
+  reg  [ROWS*LOCAL_HIGH_W-1:0] local_high_reg;
+  reg  [               TW-1:0] mid_tok_reg;
+  reg  [          ROWS*PW-1:0] mid_reg;
+  reg  [          ROWS*PW-1:0] old_reg;
+  reg  [               PW-1:0] oldest_reg;
 
   // Pileup per size and row of the group
-  reg  [          TW-1:0] diff_tok_reg;
-  reg  [    PILES*PW-1:0] diff_reg;
-  wire [    PILES*PW-1:0] diff_next;
-  reg  [          TW-1:0] scale_tok_reg;
-  reg  [    PILES*UW-1:0] scale_reg;
-  wire [    PILES*UW-1:0] scale_next;
-  reg  [          TW-1:0] pile_tok_reg;
-  reg  [PILES*CEIL_W-1:0] ceil_reg;
-  reg  [  PILES*FRAC-1:0] remainder_reg;
+  reg  [               TW-1:0] diff_tok_reg;
+  reg  [       PILES*FRAC-1:0] low_diff_reg;
+  reg  [            PILES-1:0] borrow_reg;
+  reg  [               TW-1:0] scale_tok_reg;
+  reg  [     PILES*HIGH_W-1:0] high_diff_reg;
+  reg  [      PILES*LOW_W-1:0] low_scale_reg;
+  reg  [            PILES-1:0] fraction_reg;
+  reg  [               TW-1:0] pile_tok_reg;
+  reg  [     PILES*CEIL_W-1:0] negated_ceil_reg;
+  reg  [       PILES*FRAC-1:0] remainder_reg;
 
   // Subtraction
-  reg  [          TW-1:0] tok_reg;
-  reg  [NS*NSLOT*PSW-1:0] slot_reg;
-  wire [NS*NSLOT*PSW-1:0] slot_next;
+  reg  [               TW-1:0] tok_reg;
+  reg  [     NS*NSLOT*PSW-1:0] slot_reg;
+  wire [     NS*NSLOT*PSW-1:0] slot_next;
 
   // Register the cond tap and load the cap with the swapping crossing
   // The first slot on the cond tap already holds group 0, and it reaches the
@@ -122,58 +129,74 @@ module sfj_pu (
   end
 
   // Form prefixes within the group
+  // Slots without a group add nothing, so the prefix holds row 39 through
+  // the flush slots and rows below the last read as row 39.
+  always @* begin
+    local_next[0+:LOCAL_W] = {2'b0, rho0_reg};
+    local_next[LOCAL_W+:LOCAL_W] = {1'b0, pair01_reg};
+    local_next[2*LOCAL_W+:LOCAL_W] = {1'b0, pair01_reg} + {2'b0, rho2_reg};
+    local_next[3*LOCAL_W+:LOCAL_W] = {1'b0, pair01_reg} + {1'b0, pair23_reg};
+  end
+
   always @(posedge clk) begin
-    local_reg[0+:LOCAL_W] <= {2'b0, rho0_reg};
-    local_reg[LOCAL_W+:LOCAL_W] <= {1'b0, pair01_reg};
-    local_reg[2*LOCAL_W+:LOCAL_W] <= {1'b0, pair01_reg} + {2'b0, rho2_reg};
-    local_reg[3*LOCAL_W+:LOCAL_W] <= {1'b0, pair01_reg} + {1'b0, pair23_reg};
+    local_reg <= pair_tok_reg[`SFJ_TOK_GVALID] ? local_next : {(ROWS * LOCAL_W) {1'b0}};
   end
 
   // Continue the prefix down the crossing
-  assign restart = local_tok_reg[`SFJ_TOK_GVALID] &
-      (local_tok_reg[`SFJ_TOK_GROUP] == {GROUP_W{1'b0}});
-  assign base = restart ? {PW{1'b0}} : new_reg[(ROWS-1)*PW+:PW];
+  // The restart is decoded one clock early, because it gates the base of
+  // every row ahead of the carry chain.
+  assign restart_next = pair_tok_reg[`SFJ_TOK_GVALID] &
+      (pair_tok_reg[`SFJ_TOK_GROUP] == {GROUP_W{1'b0}});
+  assign base = restart_reg ? {PW{1'b0}} : new_reg[(ROWS-1)*PW+:PW];
 
+  // Add the base in two halves
+  // The prefix feeds its own base, so the upper half is added one slot
+  // later with the carry of the lower half, and every prefix register
+  // holds the upper half of the slot before its lower half. The slot ahead
+  // of group 0 adds nothing onto a zero base, so its upper half is zero and
+  // starts the upper half of group 0.
+  // A slot without a group adds nothing and so carries nothing. The gate on
+  // the carry also keeps an unset base after reset out of the upper half.
   always @* begin : add_base
     integer k;
+    reg [FRAC:0] lower;
+    reg [HIGH_W-1:0] upper_local;
     for (k = 0; k < ROWS; k = k + 1) begin
-      new_next[k*PW+:PW] = base + {{(PW - LOCAL_W) {1'b0}}, local_reg[k*LOCAL_W+:LOCAL_W]};
+      lower = {1'b0, base[FRAC-1:0]} + {1'b0, local_reg[k*LOCAL_W+:FRAC]};
+      carry_next[k] = lower[FRAC] & local_tok_reg[`SFJ_TOK_GVALID];
+      upper_local = {
+        {(HIGH_W - LOCAL_HIGH_W) {1'b0}}, local_high_reg[k*LOCAL_HIGH_W+:LOCAL_HIGH_W]
+      };
+      new_next[k*PW+:PW] = {
+        base[PW-1:FRAC] + upper_local + {{(HIGH_W - 1) {1'b0}}, carry_reg[k]}, lower[FRAC-1:0]
+      };
+      local_high_next[k*LOCAL_HIGH_W+:LOCAL_HIGH_W] = local_reg[k*LOCAL_W+FRAC+:LOCAL_HIGH_W];
     end
   end
 
   // Shift the window of prefixes
+  // Rows of a slot without a group are cleared on their way to the older
+  // registers, so they read as the empty prefix above row 0 for the first
+  // two groups. The upper halves are cleared by the token of the slot before.
   always @(posedge clk) begin
+    carry_reg <= carry_next;
+    local_high_reg <= local_high_next;
     new_reg <= new_next;
     mid_reg <= new_reg;
-    old_reg <= mid_reg;
+    old_reg <= mid_reg & {ROWS{{HIGH_W{diff_tok_reg[`SFJ_TOK_GVALID]}},
+                               {FRAC{mid_tok_reg[`SFJ_TOK_GVALID]}}}};
     oldest_reg <= old_reg[(ROWS-1)*PW+:PW];
   end
 
-  // Flag the clipped rows one clock ahead of the differences
   genvar s;
   genvar c;
-  generate
-    for (s = 0; s < NS; s = s + 1) begin : g_clip_size
-      for (c = 0; c < ROWS; c = c + 1) begin : g_clip_centre
-        localparam integer HALF = `SFJ_HALF(s);
-        localparam integer CLIP_LIMIT = LAST_ROW - HALF;
-        localparam [RW-1:0] CLIP_AFTER = CLIP_LIMIT[RW-1:0];
-        localparam [RW-1:0] EMPTY_UPTO = HALF[RW-1:0];
-        localparam [1:0] CENTRE = c;
-        wire [RW-1:0] centre_row;
-        assign centre_row = {new_tok_reg[`SFJ_TOK_GROUP], CENTRE};
-
-        always @(posedge clk) begin
-          clip_reg[s*ROWS+c]  <= centre_row > CLIP_AFTER;
-          empty_reg[s*ROWS+c] <= centre_row <= EMPTY_UPTO;
-        end
-      end
-    end
-  endgenerate
 
   // Take prefix differences for each size and centre row
   // The window runs from row 4j-5 (entry 0, the oldest register) to row
   // 4j+7 (entry 12, the top of the new group), with group j in the middle.
+  // Differences and scaling are split at the binary point over three clocks
+  // so that no clock holds a carry chain of the full prefix width. The upper
+  // halves of the window rows reach a group one clock after its lower halves.
   generate
     for (s = 0; s < NS; s = s + 1) begin : g_size
       for (c = 0; c < ROWS; c = c + 1) begin : g_centre
@@ -181,68 +204,89 @@ module sfj_pu (
         localparam integer BOTTOM = c + HALF + 5;
         localparam integer TOP = c - HALF + 4;
         localparam integer PILE = s * ROWS + c;
-        wire [PW-1:0] bottom_full;
-        wire [PW-1:0] top_full;
-        wire [PW-1:0] bottom;
-        wire [PW-1:0] top;
+        wire [    PW-1:0] bottom;
+        wire [    PW-1:0] top;
+        wire [    FRAC:0] low_diff;
+        wire [HIGH_W-1:0] high_diff;
+        wire [ LOW_W-1:0] low_wide;
+        wire [ LOW_W-1:0] low_scale;
+        wire [CEIL_W-1:0] high_wide;
+        wire [CEIL_W-1:0] high_scale;
+        wire [ LOW_W-1:0] low_part;
 
         // Pick the window rows
         if (BOTTOM >= 2 * ROWS + 1) begin : g_bottom_new
-          assign bottom_full = new_reg[(BOTTOM-2*ROWS-1)*PW+:PW];
+          assign bottom = new_reg[(BOTTOM-2*ROWS-1)*PW+:PW];
         end else begin : g_bottom_mid
-          assign bottom_full = mid_reg[(BOTTOM-ROWS-1)*PW+:PW];
+          assign bottom = mid_reg[(BOTTOM-ROWS-1)*PW+:PW];
         end
         if (TOP == 0) begin : g_top_oldest
-          assign top_full = oldest_reg;
+          assign top = oldest_reg;
         end else if (TOP <= ROWS) begin : g_top_old
-          assign top_full = old_reg[(TOP-1)*PW+:PW];
+          assign top = old_reg[(TOP-1)*PW+:PW];
         end else begin : g_top_mid
-          assign top_full = mid_reg[(TOP-ROWS-1)*PW+:PW];
+          assign top = mid_reg[(TOP-ROWS-1)*PW+:PW];
         end
 
-        // Clip at the last row and above the first
-        assign bottom = clip_reg[PILE] ? mid_reg[(ROWS-1)*PW+:PW] : bottom_full;
-        assign top = empty_reg[PILE] ? {PW{1'b0}} : top_full;
-        assign diff_next[PILE*PW+:PW] = bottom - top;
+        // Subtract the fraction bits and keep the borrow
+        assign low_diff = {1'b0, bottom[FRAC-1:0]} - {1'b0, top[FRAC-1:0]};
+
+        always @(posedge clk) begin
+          low_diff_reg[PILE*FRAC+:FRAC] <= low_diff[FRAC-1:0];
+          borrow_reg[PILE] <= low_diff[FRAC];
+        end
+
+        // Subtract the whole units with the borrow
+        assign high_diff = bottom[PW-1:FRAC] - top[PW-1:FRAC] -
+            {{(HIGH_W - 1) {1'b0}}, borrow_reg[PILE]};
 
         // Scale by the window width, 4x+x, 8x-x or 8x+x
-        wire [UW-1:0] diff_wide;
-        assign diff_wide = {{(UW - PW) {1'b0}}, diff_reg[PILE*PW+:PW]};
+        // The fraction bits are scaled one clock ahead of the whole units,
+        // and their carry into the units joins the rounding.
+        assign low_wide = {{(LOW_W - FRAC) {1'b0}}, low_diff_reg[PILE*FRAC+:FRAC]};
+        assign high_wide = {{(CEIL_W - HIGH_W) {1'b0}}, high_diff_reg[PILE*HIGH_W+:HIGH_W]};
         if (HALF == 2) begin : g_five
-          assign scale_next[PILE*UW+:UW] = {diff_wide[UW-3:0], 2'b0} + diff_wide;
+          assign low_scale  = {low_wide[LOW_W-3:0], 2'b0} + low_wide;
+          assign high_scale = {high_wide[CEIL_W-3:0], 2'b0} + high_wide;
         end else if (HALF == 3) begin : g_seven
-          assign scale_next[PILE*UW+:UW] = {diff_wide[UW-4:0], 3'b0} - diff_wide;
+          assign low_scale  = {low_wide[LOW_W-4:0], 3'b0} - low_wide;
+          assign high_scale = {high_wide[CEIL_W-4:0], 3'b0} - high_wide;
         end else begin : g_nine
-          assign scale_next[PILE*UW+:UW] = {diff_wide[UW-4:0], 3'b0} + diff_wide;
+          assign low_scale  = {low_wide[LOW_W-4:0], 3'b0} + low_wide;
+          assign high_scale = {high_wide[CEIL_W-4:0], 3'b0} + high_wide;
+        end
+
+        always @(posedge clk) begin
+          high_diff_reg[PILE*HIGH_W+:HIGH_W] <= high_diff;
+          low_scale_reg[PILE*LOW_W+:LOW_W] <= low_scale;
+          fraction_reg[PILE] <= |low_diff_reg[PILE*FRAC+:FRAC];
         end
 
         // Split the pileup into a ceiling and a remainder
-        // The ceiling counts whole units rounded up, so the clock that takes
-        // the compacted slots needs only a short subtraction on W.
-        wire [UW-1:0] scale;
-        wire          has_fraction;
-        assign scale = scale_reg[PILE*UW+:UW];
-        assign has_fraction = |scale[FRAC-1:0];
+        // The ceiling counts whole units rounded up and is kept negated, so
+        // the clock that takes the compacted slots needs only a short
+        // addition to W. The pileup stays below 2^31, so the whole units
+        // never wrap. The window widths are odd, so the scaled fraction bits
+        // are zero exactly when the difference has none, and that flag is
+        // taken one clock early.
+        assign low_part = low_scale_reg[PILE*LOW_W+:LOW_W];
 
         always @(posedge clk) begin
-          ceil_reg[PILE*CEIL_W+:CEIL_W] <= {1'b0, scale[UW-1:FRAC]} +
-              {{(CEIL_W - 1) {1'b0}}, has_fraction};
-          remainder_reg[PILE*FRAC+:FRAC] <= {FRAC{1'b0}} - scale[FRAC-1:0];
+          negated_ceil_reg[PILE*CEIL_W+:CEIL_W] <= {CEIL_W{1'b0}} - high_scale -
+              {{(CEIL_W - LOW_W + FRAC) {1'b0}}, low_part[LOW_W-1:FRAC]} -
+              {{(CEIL_W - 1) {1'b0}}, fraction_reg[PILE]};
+          remainder_reg[PILE*FRAC+:FRAC] <= {FRAC{1'b0}} - low_part[FRAC-1:0];
         end
       end
     end
   endgenerate
 
-  always @(posedge clk) begin
-    diff_reg  <= diff_next;
-    scale_reg <= scale_next;
-  end
-
   // Subtract the pileup from every compacted slot
   // W*2^14 - U is W less the ceiling in whole units plus the remainder, and
   // is negative exactly when W is below the ceiling. The four rows of the
   // group are subtracted in parallel and the slot's row picks one, so the
-  // row match runs beside the subtraction rather than ahead of it.
+  // row match runs beside the subtraction rather than ahead of it. At most
+  // one row matches, so the picks are merged without priority.
   genvar i;
   generate
     for (s = 0; s < NS; s = s + 1) begin : g_sub_size
@@ -261,9 +305,9 @@ module sfj_pu (
           etsub = {UW{1'b0}};
           for (k = 0; k < ROWS; k = k + 1) begin
             centre = k[1:0];
-            excess = {1'b0, record[`SFJ_CS_SUM]} - ceil_reg[(s*ROWS+k)*CEIL_W+:CEIL_W];
+            excess = {1'b0, record[`SFJ_CS_SUM]} + negated_ceil_reg[(s*ROWS+k)*CEIL_W+:CEIL_W];
             if (row == {pile_tok_reg[`SFJ_TOK_GROUP], centre} && !excess[CEIL_W-1]) begin
-              etsub = {excess[SUMW-1:0], remainder_reg[(s*ROWS+k)*FRAC+:FRAC]};
+              etsub = etsub | {excess[SUMW-1:0], remainder_reg[(s*ROWS+k)*FRAC+:FRAC]};
             end
           end
         end
@@ -282,6 +326,7 @@ module sfj_pu (
       end
       pair_tok_reg <= {TW{1'b0}};
       local_tok_reg <= {TW{1'b0}};
+      restart_reg <= 1'b0;
       new_tok_reg <= {TW{1'b0}};
       mid_tok_reg <= {TW{1'b0}};
       diff_tok_reg <= {TW{1'b0}};
@@ -295,6 +340,7 @@ module sfj_pu (
       end
       pair_tok_reg <= row_tok_reg[ROW_DEPTH-1];
       local_tok_reg <= pair_tok_reg;
+      restart_reg <= restart_next;
       new_tok_reg <= local_tok_reg;
       mid_tok_reg <= new_tok_reg;
       diff_tok_reg <= mid_tok_reg;

@@ -9,11 +9,11 @@ module sfj_pu_row (
 );
 
   localparam integer ETW = `SFJ_ET_W;
-  localparam integer PAIRS = `SFJ_COLS / 2;
-  localparam integer QUADS = (PAIRS + 3) / 4;
+  localparam integer TOWERS = `SFJ_COLS;
+  localparam integer HALF_TOWERS = TOWERS / 2;
   localparam integer COUNT_W = 5;
-  localparam integer PAIR_W = ETW + 1;
-  localparam integer QUAD_W = ETW + 3;
+  localparam integer HALF_COUNT_W = 4;
+  localparam integer HALF_SUM_W = ETW + 4;
   localparam integer SUM_W = ETW + 5;
   localparam integer RECIP_W = `SFJ_RECIP_W;
   localparam integer RHO_W = `SFJ_RHO_W;
@@ -21,25 +21,25 @@ module sfj_pu_row (
   localparam integer PRODUCT_W = RHO_W + DROP;
   localparam integer POOL = 3 * SUM_W - 4;
 
-  reg  [PAIRS*PAIR_W-1:0] pair_sum_reg;
-  reg  [PAIRS*PAIR_W-1:0] pair_sum_next;
-  reg  [     PAIRS*2-1:0] pair_count_reg;
-  reg  [     PAIRS*2-1:0] pair_count_next;
-  reg  [QUADS*QUAD_W-1:0] quad_sum_reg;
-  reg  [QUADS*QUAD_W-1:0] quad_sum_next;
-  reg  [     QUADS*4-1:0] quad_count_reg;
-  reg  [     QUADS*4-1:0] quad_count_next;
-  reg  [       SUM_W-1:0] sum_reg;
-  wire [       SUM_W-1:0] sum_next;
-  wire [     COUNT_W-1:0] count_next;
-  reg  [     RECIP_W-1:0] recip_reg;
-  wire [     RECIP_W-1:0] recip;
-  reg  [   PRODUCT_W-1:0] sum_row;
-  reg  [   PRODUCT_W-1:0] carry_row;
-  reg  [   PRODUCT_W-1:0] sum_row_reg;
-  reg  [   PRODUCT_W-1:0] carry_row_reg;
-  wire [   PRODUCT_W-1:0] product;
-  reg  [       RHO_W-1:0] rho_reg;
+  reg  [    TOWERS*ETW-1:0] kept_reg;
+  reg  [    TOWERS*ETW-1:0] kept_next;
+  reg  [        TOWERS-1:0] below_reg;
+  reg  [        TOWERS-1:0] below_next;
+  reg  [  2*HALF_SUM_W-1:0] half_sum_reg;
+  reg  [  2*HALF_SUM_W-1:0] half_sum_next;
+  reg  [2*HALF_COUNT_W-1:0] half_count_reg;
+  reg  [2*HALF_COUNT_W-1:0] half_count_next;
+  reg  [         SUM_W-1:0] sum_reg;
+  wire [         SUM_W-1:0] sum_next;
+  wire [       COUNT_W-1:0] count_next;
+  reg  [       RECIP_W-1:0] recip_reg;
+  wire [       RECIP_W-1:0] recip;
+  reg  [     PRODUCT_W-1:0] sum_row;
+  reg  [     PRODUCT_W-1:0] carry_row;
+  reg  [     PRODUCT_W-1:0] sum_row_reg;
+  reg  [     PRODUCT_W-1:0] carry_row_reg;
+  wire [     PRODUCT_W-1:0] product;
+  reg  [         RHO_W-1:0] rho_reg;
 
   // Add with a parallel prefix carry
   // The synthesis maps a plain addition to a ripple chain, which is too slow
@@ -70,51 +70,42 @@ module sfj_pu_row (
     end
   endfunction
 
-  // Keep towers below the cap and add pairs
-  always @* begin : pair_step
+  // Keep towers below the cap
+  // The compare has a clock of its own, because the cap fans out to every
+  // tower of the group.
+  always @* begin : keep_step
     integer i;
-    reg [ETW:0] diff_even;
-    reg [ETW:0] diff_odd;
-    reg [ETW-1:0] et_even;
-    reg [ETW-1:0] et_odd;
-    for (i = 0; i < PAIRS; i = i + 1) begin
-      diff_even = {1'b0, s_et[(2*i)*ETW+:ETW]} - {1'b0, s_cap};
-      diff_odd = {1'b0, s_et[(2*i+1)*ETW+:ETW]} - {1'b0, s_cap};
-      et_even = diff_even[ETW] ? s_et[(2*i)*ETW+:ETW] : {ETW{1'b0}};
-      et_odd = diff_odd[ETW] ? s_et[(2*i+1)*ETW+:ETW] : {ETW{1'b0}};
-      pair_sum_next[i*PAIR_W+:PAIR_W] = {1'b0, et_even} + {1'b0, et_odd};
-      pair_count_next[i*2+:2] = {1'b0, diff_even[ETW]} + {1'b0, diff_odd[ETW]};
+    reg [ETW:0] diff;
+    for (i = 0; i < TOWERS; i = i + 1) begin
+      diff = {1'b0, s_et[i*ETW+:ETW]} - {1'b0, s_cap};
+      kept_next[i*ETW+:ETW] = diff[ETW] ? s_et[i*ETW+:ETW] : {ETW{1'b0}};
+      below_next[i] = diff[ETW];
     end
   end
 
-  // Add pairs into quads
-  always @* begin : quad_step
+  // Add each half row
+  always @* begin : half_step
+    integer h;
     integer i;
-    for (i = 0; i < QUADS; i = i + 1) begin
-      if (4 * i + 3 < PAIRS) begin
-        quad_sum_next[i*QUAD_W+:QUAD_W] =
-            ({2'b0, pair_sum_reg[(4*i)*PAIR_W+:PAIR_W]} +
-             {2'b0, pair_sum_reg[(4*i+1)*PAIR_W+:PAIR_W]}) +
-            ({2'b0, pair_sum_reg[(4*i+2)*PAIR_W+:PAIR_W]} +
-             {2'b0, pair_sum_reg[(4*i+3)*PAIR_W+:PAIR_W]});
-        quad_count_next[i*4+:4] =
-            ({2'b0, pair_count_reg[(4*i)*2+:2]} + {2'b0, pair_count_reg[(4*i+1)*2+:2]}) +
-            ({2'b0, pair_count_reg[(4*i+2)*2+:2]} + {2'b0, pair_count_reg[(4*i+3)*2+:2]});
-      end else begin
-        quad_sum_next[i*QUAD_W+:QUAD_W] =
-            {2'b0, pair_sum_reg[(4*i)*PAIR_W+:PAIR_W]} +
-            {2'b0, pair_sum_reg[(4*i+1)*PAIR_W+:PAIR_W]};
-        quad_count_next[i*4+:4] =
-            {2'b0, pair_count_reg[(4*i)*2+:2]} + {2'b0, pair_count_reg[(4*i+1)*2+:2]};
+    reg [HALF_SUM_W-1:0] sum;
+    reg [HALF_COUNT_W-1:0] count;
+    for (h = 0; h < 2; h = h + 1) begin
+      sum   = {HALF_SUM_W{1'b0}};
+      count = {HALF_COUNT_W{1'b0}};
+      for (i = 0; i < HALF_TOWERS; i = i + 1) begin
+        sum   = sum + {{(HALF_SUM_W - ETW) {1'b0}}, kept_reg[(h*HALF_TOWERS+i)*ETW+:ETW]};
+        count = count + {{(HALF_COUNT_W - 1) {1'b0}}, below_reg[h*HALF_TOWERS+i]};
       end
+      half_sum_next[h*HALF_SUM_W+:HALF_SUM_W] = sum;
+      half_count_next[h*HALF_COUNT_W+:HALF_COUNT_W] = count;
     end
   end
 
-  // Add quads into the row sum and count
-  assign sum_next = ({2'b0, quad_sum_reg[0+:QUAD_W]} + {2'b0, quad_sum_reg[QUAD_W+:QUAD_W]}) +
-      ({2'b0, quad_sum_reg[2*QUAD_W+:QUAD_W]} + {2'b0, quad_sum_reg[3*QUAD_W+:QUAD_W]});
-  assign count_next = ({1'b0, quad_count_reg[0+:4]} + {1'b0, quad_count_reg[4+:4]}) +
-      ({1'b0, quad_count_reg[8+:4]} + {1'b0, quad_count_reg[12+:4]});
+  // Add the halves into the row sum and count
+  assign sum_next = {1'b0, half_sum_reg[0+:HALF_SUM_W]} +
+      {1'b0, half_sum_reg[HALF_SUM_W+:HALF_SUM_W]};
+  assign count_next = {1'b0, half_count_reg[0+:HALF_COUNT_W]} +
+      {1'b0, half_count_reg[HALF_COUNT_W+:HALF_COUNT_W]};
 
   // Look up the reciprocal
   sfj_pu_recip u_recip (
@@ -158,10 +149,10 @@ module sfj_pu_row (
   assign product = prefix_add(sum_row_reg, carry_row_reg, 1'b0);
 
   always @(posedge clk) begin
-    pair_sum_reg <= pair_sum_next;
-    pair_count_reg <= pair_count_next;
-    quad_sum_reg <= quad_sum_next;
-    quad_count_reg <= quad_count_next;
+    kept_reg <= kept_next;
+    below_reg <= below_next;
+    half_sum_reg <= half_sum_next;
+    half_count_reg <= half_count_next;
     sum_reg <= sum_next;
     recip_reg <= recip;
     sum_row_reg <= sum_row;
