@@ -265,11 +265,14 @@ Test                    Seed  Stimulus
 Each reset test was run once against a model with a deliberately wrong
 expectation (a cut frame one beat shorter or longer, a spy that stays
 playing or busy after reset, a cut transfer that still answers, an active
-configuration kept through reset), and each of those runs failed. In the
-four-state simulator ``reset_frame``, ``reset_apb`` and ``reset_config``
-fail on bound checker assertions of the design in the clocks right after a
-short reset in traffic, although every frame and response matches. They
-are on the known-issues list, and they pass in Verilator.
+configuration kept through reset), and each of those runs failed.
+
+These tests first failed in the four-state simulator on bound checker
+assertions in the last clock of a short reset, although every frame and
+response matched. ``disable iff`` reads ``rst_n`` after the clock edge, so
+an attempt that started at the last reset edge saw state that the reset had
+just cleared. Every checker now also holds off in that clock, through a
+register of ``rst_n``.
 
 Features and risks
 ------------------

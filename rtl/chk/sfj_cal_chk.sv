@@ -10,6 +10,12 @@ module sfj_cal_chk (
     input wire [`SFJ_SIZES*`SFJ_SLOTS*`SFJ_JET_W-1:0] m_jet
 );
 
+  // Hold off checks in the last clock of a reset
+  // disable iff reads rst_n after the clock edge, so an attempt that starts
+  // in the last reset clock would see state that the reset has just cleared.
+  logic rst_n_past;
+  always_ff @(posedge clk) rst_n_past <= rst_n;
+
   localparam integer SLOT_W = 4;
   localparam integer DEPTH = 4;
   localparam [SLOT_W-1:0] LAST_SLOT = 4'd11;
@@ -22,7 +28,7 @@ module sfj_cal_chk (
 
   // Check the slot sequence
   a_slot_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     valid && slot != LAST_SLOT |=>
       s_tok[`SFJ_TOK_VALID] && s_tok[`SFJ_TOK_SLOT] == $past(
       slot
@@ -32,14 +38,14 @@ module sfj_cal_chk (
 
   // Check the group field, which picks the eta bin
   a_group :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     valid |-> s_tok[`SFJ_TOK_GVALID] == (slot >= FIRST_GROUP_SLOT) &&
       (!s_tok[`SFJ_TOK_GVALID] ||
        (s_tok[`SFJ_TOK_GROUP] == slot - FIRST_GROUP_SLOT && s_tok[`SFJ_TOK_GROUP] < GROUPS)));
 
   // Check that a swap loads ahead of every candidate of its crossing
   a_swap_slot_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     valid && s_tok[`SFJ_TOK_FIRST] |-> !s_tok[`SFJ_TOK_GVALID]);
 
   // Check the token delay
@@ -52,7 +58,7 @@ module sfj_cal_chk (
   end
 
   a_token_delay :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     since_reset >= DEPTH |-> m_tok == $past(
       s_tok, DEPTH
   ));
@@ -66,12 +72,12 @@ module sfj_cal_chk (
 
       // Check that the row agrees with the group
       a_row_in_group :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
         valid && record[`SFJ_CS_VALID] |-> gvalid && row[`SFJ_ROW_W-1:2] == s_tok[`SFJ_TOK_GROUP]);
 
       // Check that an empty slot leaves as zero
       a_empty_zero :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
         !jet[`SFJ_JET_VALID] |-> jet == {`SFJ_JET_W{1'b0}});
     end
   endgenerate

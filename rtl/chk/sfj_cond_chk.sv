@@ -13,6 +13,12 @@ module sfj_cond_chk (
     input logic [`SFJ_SIZES*`SFJ_GROUP_WINDOWS-1:0] m_seed
 );
 
+  // Hold off checks in the last clock of a reset
+  // disable iff reads rst_n after the clock edge, so an attempt that starts
+  // in the last reset clock would see state that the reset has just cleared.
+  logic rst_n_past;
+  always_ff @(posedge clk) rst_n_past <= rst_n;
+
   localparam int ET_W = `SFJ_ET_W;
   localparam int COLS = `SFJ_COLS;
   localparam int WIN_FIRST = `SFJ_WIN_FIRST;
@@ -64,31 +70,31 @@ module sfj_cond_chk (
 
   // Token passes unchanged
   token_registered :
-  assert property (@(posedge clk) disable iff (!rst_n) settled_reg |-> token_same);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) settled_reg |-> token_same);
 
   // Slots follow each other
   slot_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_bounded);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) slot_bounded);
   slot_first :
-  assert property (@(posedge clk) disable iff (!rst_n) first_at_zero);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) first_at_zero);
   slot_next :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
       settled_reg && valid_reg && slot_reg != LAST_SLOT |-> slot_step);
   slot_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
       settled_reg && valid_reg && slot_reg == LAST_SLOT |-> slot_restart);
 
   // Group is the slot
   group_field :
-  assert property (@(posedge clk) disable iff (!rst_n) group_is_slot);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) group_is_slot);
 
   // Flush slots carry zero data
   flush_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) settled_reg && !group_valid |-> data_zero);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) settled_reg && !group_valid |-> data_zero);
 
   // Saturated towers keep 1023 and centres copy their towers
   data_check :
-  assert property (@(posedge clk) disable iff (!rst_n) settled_reg |-> data_consistent);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) settled_reg |-> data_consistent);
 
 endmodule
 

@@ -11,6 +11,12 @@ module sfj_lbuf_chk (
     input logic [`SFJ_SIZES*`SFJ_GROUP_ROWS*`SFJ_COLS*`SFJ_CNT_W-1:0] m_top_nbad
 );
 
+  // Hold off checks in the last clock of a reset
+  // disable iff reads rst_n after the clock edge, so an attempt that starts
+  // in the last reset clock would see state that the reset has just cleared.
+  logic rst_n_past;
+  always_ff @(posedge clk) rst_n_past <= rst_n;
+
   localparam int COLS = `SFJ_COLS;
   localparam int ROWS = `SFJ_GROUP_ROWS;
   localparam int SUM_W = `SFJ_SUM_W;
@@ -72,31 +78,31 @@ module sfj_lbuf_chk (
 
   // Token passes with the group rewritten
   token_fields :
-  assert property (@(posedge clk) disable iff (!rst_n) settled_reg |-> token_kept);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) settled_reg |-> token_kept);
 
   // Slots follow each other
   slot_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_bounded);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) slot_bounded);
   slot_first :
-  assert property (@(posedge clk) disable iff (!rst_n) first_at_zero);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) first_at_zero);
   slot_next :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
       settled_reg && valid_reg && slot_reg != LAST_SLOT |-> slot_step);
   slot_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
       settled_reg && valid_reg && slot_reg == LAST_SLOT |-> slot_restart);
 
   // Group j rides slot j+1
   group_field :
-  assert property (@(posedge clk) disable iff (!rst_n) group_behind_slot);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) group_behind_slot);
 
   // Input group is the slot
   input_group_field :
-  assert property (@(posedge clk) disable iff (!rst_n) in_group_is_slot);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) in_group_is_slot);
 
   // Rows above row 0 read zero
   top_rows_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) group_valid |-> top_clear);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) group_valid |-> top_clear);
 
 endmodule
 

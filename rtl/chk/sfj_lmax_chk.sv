@@ -9,6 +9,12 @@ module sfj_lmax_chk (
     input logic [`SFJ_SIZES*`SFJ_GROUP_CORE-1:0] m_cand
 );
 
+  // Hold off checks in the last clock of a reset
+  // disable iff reads rst_n after the clock edge, so an attempt that starts
+  // in the last reset clock would see state that the reset has just cleared.
+  logic rst_n_past;
+  always_ff @(posedge clk) rst_n_past <= rst_n;
+
   localparam int TOK_W = `SFJ_TOK_W;
   localparam int SIZES = `SFJ_SIZES;
   localparam int CORE = `SFJ_GROUP_CORE;
@@ -79,33 +85,33 @@ module sfj_lmax_chk (
 
   // Pass the token on with only the group rewritten
   a_token_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
       (warm_reg >= LAG) |-> ((m_tok & KEPT) == ($past(
       s_tok, LAG
   ) & KEPT)));
 
   // Label slot j+2 with group j
   a_group_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
       m_tok[`SFJ_TOK_GVALID] |-> (m_tok[`SFJ_TOK_VALID] &&
       (m_tok[`SFJ_TOK_SLOT] >= GROUP_SLOT_LAG) &&
       (m_tok[`SFJ_TOK_GROUP] == m_tok[`SFJ_TOK_SLOT] - GROUP_SLOT_LAG)));
 
   a_no_group_no_cand :
-  assert property (@(posedge clk) disable iff (!rst_n) !m_tok[`SFJ_TOK_GVALID] |-> (m_cand == '0));
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) !m_tok[`SFJ_TOK_GVALID] |-> (m_cand == '0));
 
   generate
     for (genvar s = 0; s < SIZES; s++) begin : g_size
       a_at_most_12 :
-      assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) $countones(
           m_cand[s*CORE+:CORE]
       ) <= MAX_CAND);
 
       a_spaced :
-      assert property (@(posedge clk) disable iff (!rst_n) !crowded(m_cand[s*CORE+:CORE]));
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) !crowded(m_cand[s*CORE+:CORE]));
 
       a_spaced_across :
-      assert property (@(posedge clk) disable iff (!rst_n) follows |-> !crowded_across(
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) follows |-> !crowded_across(
           tail_reg[s*2*COLS+:2*COLS], m_cand[s*CORE+:2*COLS]
       ));
     end

@@ -10,6 +10,12 @@ module sfj_pu_chk (
     input wire [                     `SFJ_TOK_W-1:0] pile_tok_reg
 );
 
+  // Hold off checks in the last clock of a reset
+  // disable iff reads rst_n after the clock edge, so an attempt that starts
+  // in the last reset clock would see state that the reset has just cleared.
+  logic rst_n_past;
+  always_ff @(posedge clk) rst_n_past <= rst_n;
+
   localparam integer SLOT_W = 4;
   localparam [SLOT_W-1:0] LAST_SLOT = 4'd11;
   localparam [SLOT_W-1:0] FIRST_GROUP_SLOT = 4'd2;
@@ -22,7 +28,7 @@ module sfj_pu_chk (
 
   // Check the slot sequence on both taps
   a_cond_slot_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     cond_valid && cond_slot != LAST_SLOT |=>
       cond_valid && cond_slot == $past(
       cond_slot
@@ -30,7 +36,7 @@ module sfj_pu_chk (
       s_cond_tok[`SFJ_TOK_XNUM]
   ));
   a_cmp_slot_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     cmp_valid && cmp_slot != LAST_SLOT |=>
       cmp_valid && cmp_slot == $past(
       cmp_slot
@@ -40,17 +46,17 @@ module sfj_pu_chk (
 
   // Check group fields against the slots
   a_cond_group :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     cond_valid |-> s_cond_tok[`SFJ_TOK_GVALID] == (cond_slot < GROUPS) &&
       (!s_cond_tok[`SFJ_TOK_GVALID] || s_cond_tok[`SFJ_TOK_GROUP] == cond_slot));
   a_cmp_group :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     cmp_valid |-> s_tok[`SFJ_TOK_GVALID] == (cmp_slot >= FIRST_GROUP_SLOT) &&
       (!s_tok[`SFJ_TOK_GVALID] || s_tok[`SFJ_TOK_GROUP] == cmp_slot - FIRST_GROUP_SLOT));
 
   // Check that a slot without a group comes ahead of group 0
   a_cond_gap_before_group0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     s_cond_tok[`SFJ_TOK_GVALID] && s_cond_tok[`SFJ_TOK_GROUP] == 4'd0 |->
       !$past(
       s_cond_tok[`SFJ_TOK_GVALID]
@@ -58,7 +64,7 @@ module sfj_pu_chk (
 
   // Check that each pileup meets its own group
   a_pile_meets_group :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     cmp_valid && s_tok[`SFJ_TOK_GVALID] |->
       pile_tok_reg[`SFJ_TOK_VALID] && pile_tok_reg[`SFJ_TOK_GVALID] &&
       pile_tok_reg[`SFJ_TOK_XNUM] == s_tok[`SFJ_TOK_XNUM] &&
@@ -71,11 +77,11 @@ module sfj_pu_chk (
       wire [ `SFJ_CS_W-1:0] record = s_slot[i*`SFJ_CS_W+:`SFJ_CS_W];
       wire [`SFJ_ROW_W-1:0] row = record[`SFJ_CS_ROW];
       a_row_in_group :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
         cmp_valid && s_tok[`SFJ_TOK_GVALID] && record[`SFJ_CS_VALID] |->
           row[`SFJ_ROW_W-1:2] == s_tok[`SFJ_TOK_GROUP]);
       a_no_candidate_without_group :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
         !(cmp_valid && s_tok[`SFJ_TOK_GVALID]) |-> !record[`SFJ_CS_VALID]);
     end
   endgenerate

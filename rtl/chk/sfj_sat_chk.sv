@@ -8,6 +8,12 @@ module sfj_sat_chk (
     input logic [`SFJ_TOK_W-1:0] m_tok
 );
 
+  // Hold off checks in the last clock of a reset
+  // disable iff reads rst_n after the clock edge, so an attempt that starts
+  // in the last reset clock would see state that the reset has just cleared.
+  logic rst_n_past;
+  always_ff @(posedge clk) rst_n_past <= rst_n;
+
   localparam int STAGES = `SFJ_LAT_SAT;
   localparam logic [3:0] LAST_SLOT = 4'(`SFJ_BEATS - 1);
   localparam logic [3:0] GROUPS = 4'(`SFJ_GROUPS);
@@ -40,23 +46,23 @@ module sfj_sat_chk (
 
   // Token passes unchanged through every stage
   token_registered :
-  assert property (@(posedge clk) disable iff (!rst_n) settled_reg[STAGES-1] |-> token_same);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) settled_reg[STAGES-1] |-> token_same);
 
   // Slots follow each other
   slot_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_bounded);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) slot_bounded);
   slot_first :
-  assert property (@(posedge clk) disable iff (!rst_n) first_at_zero);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) first_at_zero);
   slot_next :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
       settled_reg[0] && valid_reg && slot_reg != LAST_SLOT |-> slot_step);
   slot_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
       settled_reg[0] && valid_reg && slot_reg == LAST_SLOT |-> slot_restart);
 
   // Group is the slot
   group_field :
-  assert property (@(posedge clk) disable iff (!rst_n) group_is_slot);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) group_is_slot);
 
 endmodule
 

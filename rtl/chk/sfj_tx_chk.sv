@@ -18,6 +18,12 @@ module sfj_tx_chk (
     input wire [                         3:0] m_out_beat
 );
 
+  // Hold off checks in the last clock of a reset
+  // disable iff reads rst_n after the clock edge, so an attempt that starts
+  // in the last reset clock would see state that the reset has just cleared.
+  logic rst_n_past;
+  always_ff @(posedge clk) rst_n_past <= rst_n;
+
   localparam integer XW = `SFJ_XNUM_W;
   localparam [2:0] RING = 3'd4;
   localparam integer LEVEL_W = 3;
@@ -50,42 +56,42 @@ module sfj_tx_chk (
 
   // Check the ring bounds and order
   a_ring_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) s_flags_valid |-> level_reg < RING || start);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) s_flags_valid |-> level_reg < RING || start);
   a_ring_not_empty_at_start :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> level_reg != 0);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) start |-> level_reg != 0);
   a_ring_crossing_matches :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     start |-> entry_xnum == s_tok[`SFJ_TOK_XNUM]);
 
   // Check that frames never overlap
   a_no_overlap :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> !more);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) start |-> !more);
 
   // Check that the sums and the list belong to the frame
   a_sums_crossing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     more && beat_next == BEAT_SUMS |-> cal_xnum_reg == frame_xnum);
   a_list_final :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     more && beat_next == BEAT_LIST0 |->
       s_tok[`SFJ_TOK_VALID] && s_tok[`SFJ_TOK_SLOT] == LAST_SLOT &&
       s_tok[`SFJ_TOK_XNUM] == frame_xnum);
 
   // Check the output beats
   a_idle_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     !m_out_valid |-> m_out_data == {`SFJ_OUT_W{1'b0}} && !m_out_first);
   a_first_on_beat_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     m_out_first == (m_out_valid && m_out_beat == 4'd0));
   a_beat_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     m_out_valid && m_out_beat != LAST_BEAT |=>
       m_out_valid && m_out_beat == $past(
       m_out_beat
   ) + 1'b1);
   a_frame_unused_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     m_out_valid && m_out_beat > 4'd7 && m_out_beat < LAST_BEAT |->
       m_out_data == {`SFJ_OUT_W{1'b0}});
 

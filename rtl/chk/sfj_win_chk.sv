@@ -10,6 +10,12 @@ module sfj_win_chk (
     input logic [           `SFJ_SIZES*`SFJ_GROUP_WINDOWS-1:0] m_hsat
 );
 
+  // Hold off checks in the last clock of a reset
+  // disable iff reads rst_n after the clock edge, so an attempt that starts
+  // in the last reset clock would see state that the reset has just cleared.
+  logic rst_n_past;
+  always_ff @(posedge clk) rst_n_past <= rst_n;
+
   localparam int STAGES = `SFJ_LAT_WIN;
   localparam int WINDOWS = `SFJ_GROUP_WINDOWS;
   localparam int SUM_W = `SFJ_SUM_W;
@@ -69,31 +75,31 @@ module sfj_win_chk (
 
   // Token passes unchanged
   token_registered :
-  assert property (@(posedge clk) disable iff (!rst_n) settled_reg[STAGES-1] |-> token_same);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) settled_reg[STAGES-1] |-> token_same);
 
   // Slots follow each other
   slot_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_bounded);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) slot_bounded);
   slot_first :
-  assert property (@(posedge clk) disable iff (!rst_n) first_at_zero);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) first_at_zero);
   slot_next :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
       settled_reg[0] && valid_reg && slot_reg != LAST_SLOT |-> slot_step);
   slot_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
       settled_reg[0] && valid_reg && slot_reg == LAST_SLOT |-> slot_restart);
 
   // Group j rides slot j+1
   group_field :
-  assert property (@(posedge clk) disable iff (!rst_n) group_behind_slot);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) group_behind_slot);
 
   // Window sums stay in the exact range
   sum_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) group_valid |-> sums_bounded);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) group_valid |-> sums_bounded);
 
   // A saturated tower holds 1023 by itself
   saturated_sum :
-  assert property (@(posedge clk) disable iff (!rst_n) group_valid |-> saturated_bounded);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) group_valid |-> saturated_bounded);
 
 endmodule
 
