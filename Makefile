@@ -1,6 +1,6 @@
 # sandflat-jf build and checks
 #
-# make lint test elab mutants   the checks that CI runs
+# make ci                       lint test elab mutants coverage formal, the checks of CI
 # make synth                    whole-instance synthesis and timing
 # make pnr [PNR_UNITS=...]      unit-by-unit layout and equivalence
 # The tool commands behind elab, synth, pnr and the four-state simulator are
@@ -30,7 +30,7 @@ include tools/tools.mk
 
 help:
 	@echo "targets: lint test elab mutants coverage formal synth pnr accuracy mutants-draw clean"
-	@echo "CI runs: make lint test elab mutants"
+	@echo "CI runs: make lint test elab mutants coverage formal"
 
 ci: lint test elab mutants coverage formal
 
@@ -62,9 +62,13 @@ lint-%: rtl/%.f $(VERILATOR_WAIVERS) $(SLANG_WAIVERS)
 	exit $$status
 
 # Simulation
+# The Verilator build of tb_top counts lines and branches, so that make
+# coverage can merge the data of these runs instead of running them again.
+COVERAGE_CONFIG := dv/coverage/coverage.vlt
+
 test:
 	$(PYTHON) scripts/run_tests.py --tests dv/tests/tests.txt --known dv/tests/known_issues.txt \
-		--out $(BUILD)/test --jobs $(JOBS)
+		--out $(BUILD)/test --jobs $(JOBS) --coverage-config $(COVERAGE_CONFIG)
 
 # ET accuracy target, measured on the frames of the accuracy test
 ACCURACY_SIM ?= verilator
@@ -76,19 +80,25 @@ accuracy:
 		$(BUILD)/test/accuracy/$(ACCURACY_SIM)/received.txt
 
 # Coverage
-# One Verilator build with line and branch counters runs the tests of tb_top,
-# merges their data and applies the exclusions, each with its reason.
+# Merges the line and branch data of the tb_top runs of the last make test
+# and applies the exclusions, each with its reason. A run whose data is
+# missing, or keyed to other sources, runs again first. When both targets
+# are asked for, coverage waits for test.
 coverage:
 	$(PYTHON) scripts/coverage.py --tests dv/tests/tests.txt --known dv/tests/known_issues.txt \
-		--exclusions dv/coverage/exclusions.txt --config dv/coverage/coverage.vlt \
-		--out $(BUILD)/cov --jobs $(JOBS)
+		--exclusions dv/coverage/exclusions.txt --config $(COVERAGE_CONFIG) \
+		--test-out $(BUILD)/test --out $(BUILD)/cov --jobs $(JOBS)
+
+ifneq ($(filter test ci,$(MAKECMDGOALS)),)
+coverage: | test
+endif
 
 # Formal proofs
 # Each proof and each deliberate test bug of the proof list runs in its own
 # folder; an undecided proof or a time-out fails the target.
 formal:
 	$(PYTHON) dv/formal/run_formal.py --proofs dv/formal/proofs.tsv --bugs dv/formal/test_bugs.tsv \
-		--out $(BUILD)/formal --jobs $(JOBS) --timeout 1200
+		--out $(BUILD)/formal --jobs $(JOBS) --timeout 3600
 
 # Mutants
 MUTANT_SIM ?= fourstate

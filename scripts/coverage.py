@@ -3,7 +3,6 @@
 
 import argparse
 import collections
-import concurrent.futures
 import os
 import re
 import shutil
@@ -31,62 +30,18 @@ class Failure(Exception):
     pass
 
 
-def build(args, build_dir):
-    """Build the testbench once with coverage counters."""
-    os.makedirs(build_dir, exist_ok=True)
-    # Compile the run-once code at -O0 and pass no -CFLAGS -O1, which would
-    # come last and override it. At -O1 the coverage set-up code alone takes
-    # gcc over a quarter of an hour.
-    command = [
-        "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
-        "--x-assign", "unique", "--x-initial", "unique",
-        "--coverage-line", "--coverage-user",
-        "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O1",
-        "-j", str(args.jobs),
-        "--top-module", args.top, args.config, "-f", args.filelist,
-        "-Mdir", build_dir, "-o", "sim",
-    ]
-    started = time.time()
-    log = os.path.join(build_dir, "build.log")
-    code, timed_out = run_tests.run_command(command, log, run_tests.BUILD_TIMEOUT)
-    binary = os.path.join(build_dir, "sim")
-    if code != 0 or timed_out or not os.path.exists(binary):
-        raise Failure(f"build failed, see {log}")
-    say(f"coverage: built {binary} in {time.time() - started:.0f} s")
-    return binary
-
-
-def make_files(test, tests_dir):
-    """Generate the event and expected files of a test."""
-    os.makedirs(os.path.join(tests_dir, test.name), exist_ok=True)
-    return run_tests.run_model(test, tests_dir) if test.scenario else None
-
-
-def run_test(test, binary, tests_dir, data_dir, timeout_scale):
-    """Run one test and check its log."""
-    run_dir = run_tests.simulator_dir(test, "verilator", tests_dir)
-    data = os.path.abspath(os.path.join(data_dir, f"{test.name}.dat"))
-    if os.path.exists(data):
-        os.remove(data)
-    command = [binary, "+verilator+rand+reset+2", f"+verilator+seed+{test.seed}",
-               f"+verilator+coverage+file+{data}",
-               f"+test_name={test.name}", f"+seed={test.seed}", f"+test_dir={run_dir}"]
-    command += test.plusargs
+def check_run(test, tests_dir, coverage):
+    """Log and coverage data of a run of the test list, or why they cannot be used."""
+    run_dir = os.path.join(tests_dir, test.name, "verilator")
     log = os.path.join(tests_dir, test.name, "verilator.log")
-    started = time.time()
-    limit = test.timeout * timeout_scale
-    code, timed_out = run_tests.run_command(command, log, limit)
-    elapsed = time.time() - started
-    if timed_out:
-        return "TIMEOUT", f"over {limit} s", elapsed, log
-    problem = run_tests.check_log(log, test.name)
-    if code != 0:
-        return "FAIL", f"exit code {code}" + (f", {problem}" if problem else ""), elapsed, log
-    if problem:
-        return "FAIL", problem, elapsed, log
-    if not os.path.exists(data):
-        return "FAIL", f"no coverage data {data}", elapsed, log
-    return "PASS", "", elapsed, log
+    data = os.path.join(run_dir, "coverage.dat")
+    if not os.path.exists(data) or not os.path.exists(log):
+        return None, "no data"
+    if run_tests.read_text(os.path.join(run_dir, "coverage.key")) != run_tests.run_key(test, coverage):
+        return None, "stale or failed"
+    if run_tests.check_log(log, test.name):
+        return None, "failed"
+    return (data, log), None
 
 
 def parse_cover_lines(log):
@@ -202,14 +157,11 @@ def main():
     parser.add_argument("--filelist", default="dv/tb/tb_sim.f")
     parser.add_argument("--rtl", default="rtl/sfj_top.f")
     parser.add_argument("--out", default="build/cov")
+    parser.add_argument("--test-out", default="build/test",
+                        help="output folder of the test runs, whose coverage data is merged")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    # The counters slow a run about threefold, so each listed time limit is
-    # scaled by this factor. The testbench's own cycle watchdog is unchanged.
-    parser.add_argument("--timeout-scale", type=int, default=3)
     parser.add_argument("--target", type=float, default=TARGET)
     parser.add_argument("--only", action="append", help="run only this test (repeatable)")
-    parser.add_argument("--reuse-build", action="store_true",
-                        help="run the existing build of OUT/obj, for work on the exclusions")
     args = parser.parse_args()
 
     started = time.time()
@@ -242,71 +194,46 @@ def coverage(args):
     if not tests:
         raise Failure(f"{args.tests} lists no Verilator test")
     known = run_tests.parse_known(args.known)
-    tests_dir = os.path.join(args.out, "tests")
-    data_dir = os.path.join(args.out, "data")
-    os.makedirs(data_dir, exist_ok=True)
+    tests_dir = args.test_out
+    coverage = {"config": args.config, "top": args.top, "filelist": args.filelist}
+    os.makedirs(args.out, exist_ok=True)
     say(f"coverage: {len(tests)} tests, {len(scope)} RTL files, {len(exclusions)} exclusions")
 
-    # Build once, and generate the test files meanwhile
-    build_dir = os.path.join(args.out, "obj")
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        if args.reuse_build and os.path.exists(os.path.join(build_dir, "sim")):
-            built = None
-            say(f"coverage: reusing {build_dir}/sim")
-        else:
-            built = pool.submit(build, args, build_dir)
-        files = {test.name: pool.submit(make_files, test, tests_dir) for test in tests}
-        problems = {name: future.result() for name, future in files.items()}
-        say(f"coverage: test files generated in {tests_dir}")
-        binary = os.path.abspath(built.result() if built else os.path.join(build_dir, "sim"))
+    # Take the data of the test runs, and run again what is missing or stale
+    found = {}
+    rerun = []
+    for test in tests:
+        found[test.name], problem = check_run(test, tests_dir, coverage)
+        if problem:
+            rerun.append(test)
+            say(f"coverage: {test.name} runs again, its data in {tests_dir} is {problem}")
+    say(f"coverage: {len(tests) - len(rerun)} runs of {tests_dir} are current, {len(rerun)} to run")
+    if rerun:
+        command = [sys.executable, os.path.join(os.path.dirname(os.path.abspath(__file__)), "run_tests.py"),
+                   "--tests", args.tests, "--known", args.known, "--out", tests_dir,
+                   "--jobs", str(args.jobs), "--sim", "verilator",
+                   "--results", os.path.join(args.out, "runs.tsv"),
+                   "--coverage-config", args.config, "--coverage-top", args.top,
+                   "--coverage-filelist", args.filelist]
+        for test in rerun:
+            command += ["--only", test.name]
+        subprocess.run(command)
+        for test in rerun:
+            found[test.name], problem = check_run(test, tests_dir, coverage)
 
-    # Run every test, the slowest of the last run first
-    durations_path = os.path.join(args.out, "durations.tsv")
-    durations = {}
-    if os.path.exists(durations_path):
-        with open(durations_path) as handle:
-            for line in handle:
-                name, _, seconds = line.strip().partition("\t")
-                durations[name] = float(seconds or 0)
-    order = sorted(tests, key=lambda test: -durations.get(test.name, test.timeout))
-    results = {}
-    elapsed_times = {}
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = {pool.submit(run_test, test, binary, tests_dir, data_dir, args.timeout_scale): test
-                   for test in order if not problems[test.name]}
-        for test in order:
-            if problems[test.name]:
-                results[test.name] = ("FAIL", problems[test.name], None)
-        for future in concurrent.futures.as_completed(futures):
-            test = futures[future]
-            status, detail, elapsed, log = future.result()
-            results[test.name] = (status, detail, log)
-            elapsed_times[test.name] = elapsed
-            if status != "PASS" and test.name in known:
-                shown = "KNOWN-FAIL"
-            elif status == "PASS" and test.name in known:
-                shown = "PASS (known issue passes)"
-            else:
-                shown = status
-            say(f"[{len(results)}/{len(tests)}] {shown:<10} {test.name} ({elapsed:.1f} s)"
-                + (f": {detail}" if detail else ""))
-    with open(durations_path, "w") as handle:
-        for name, seconds in elapsed_times.items():
-            handle.write(f"{name}\t{seconds:.1f}\n")
-
-    passed = [test.name for test in tests if results[test.name][0] == "PASS"]
-    failed = [name for name, result in results.items() if result[0] != "PASS" and name not in known]
-    known_failing = [name for name, result in results.items() if result[0] != "PASS" and name in known]
+    passed = [test.name for test in tests if found[test.name]]
+    failed = [test.name for test in tests if not found[test.name] and test.name not in known]
+    known_failing = [test.name for test in tests if not found[test.name] and test.name in known]
     for name in known_failing:
         say(f"coverage: known issue {name} fails and its data is left out: {known[name]}")
     if failed:
-        raise Failure(f"tests failed: {' '.join(sorted(failed))}")
+        raise Failure(f"no current coverage data of {' '.join(failed)}, as these runs failed")
 
     # Merge the passing runs
     merged = os.path.join(args.out, "merged.dat")
     if os.path.exists(merged):
         os.remove(merged)
-    datas = [os.path.join(data_dir, f"{name}.dat") for name in passed]
+    datas = [found[name][0] for name in passed]
     command = ["verilator_coverage", "--write", merged] + datas
     code, timed_out = run_tests.run_command(command, os.path.join(args.out, "merge.log"), 600)
     if code != 0 or timed_out or not os.path.exists(merged):
@@ -406,7 +333,7 @@ def coverage(args):
     # Cover points of the test plan, from the data and from the run logs
     line_counts = set()
     for name in passed:
-        counts, lines = parse_cover_lines(results[name][2])
+        counts, lines = parse_cover_lines(found[name][1])
         line_counts.add(lines)
         for label, count in counts.items():
             cover[label] = cover.get(label, 0) + count

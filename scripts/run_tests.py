@@ -15,15 +15,24 @@ simulators=verilator,fourstate (the default is both), random_start=MODULE
 always does with +verilator+rand+reset+2), scenario=NAME and crossings=K
 (the event file comes from dv/model/gen_scenario.py and the expected file
 from dv/model/sfj_model.py, both into build/test/NAME) and timeout=SECONDS
-(default 300). Every run gets +test_name=NAME +seed=SEED +test_dir=DIR,
+(default 900). Every run gets +test_name=NAME +seed=SEED +test_dir=DIR,
 where DIR is build/test/NAME/SIMULATOR and holds links to the generated
 files. A run passes when the simulator exits 0, its log holds the
 line "TEST PASSED NAME" and no line of error, fatal, failed assertion or
 "TEST FAILED". The known-issues list has a test name and a reason a line.
+
+The runs share --jobs slots with the Verilator builds. A top's Verilator
+runs start as soon as its build is done, and the longest runs go first:
+by their time limit, which is set at three to four times the unloaded run
+time for the long tests, then by the crossings of their event file. With
+--coverage-config, the build of --coverage-top also counts lines and
+branches, and each of its runs writes coverage.dat in its run folder with
+coverage.key, a hash of the sources, the build and the test's line, beside
+it when the run passes. A build is reused while its own key holds.
 """
 
 import argparse
-import concurrent.futures
+import hashlib
 import os
 import re
 import shlex
@@ -34,7 +43,7 @@ import threading
 import time
 
 SIMULATORS = ("verilator", "fourstate")
-DEFAULT_TIMEOUT = 300
+DEFAULT_TIMEOUT = 900
 BUILD_TIMEOUT = 1800
 
 # Lines that fail a run whatever the exit code
@@ -98,6 +107,7 @@ def parse_tests(path):
                 sys.exit(f"{path}:{number}: test '{name}' is listed twice")
             names.add(name)
             test = Test(name, top, filelist, int(seed), plusargs, options, number)
+            test.words = [word for word in words if not word.startswith("timeout=")]
             for simulator in test.simulators:
                 if simulator not in SIMULATORS:
                     sys.exit(f"{path}:{number}: unknown simulator '{simulator}'")
@@ -138,25 +148,104 @@ def build_key(test):
     return f"{test.top}__{flat}"
 
 
-def verilator_build(test, out_dir, build_jobs):
-    build_dir = os.path.join(out_dir, "verilator", build_key(test))
-    os.makedirs(build_dir, exist_ok=True)
-    # Plain -O1 everywhere: fast to compile, and never -march=native
-    command = [
-        "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
+# Sources that a Verilator run depends on, besides its own line of the test list
+DIGEST_FOLDERS = ("rtl", "dv", "include")
+DIGEST_SKIPPED = ("dv/tests/tests.txt", "dv/tests/known_issues.txt", "dv/coverage/exclusions.txt",
+                  "dv/formal", "dv/mutants")
+digest_lock = threading.Lock()
+digest_cache = {}
+
+
+def source_digest():
+    """Hash of the RTL, testbench, model and coverage configuration files."""
+    with digest_lock:
+        if "sources" not in digest_cache:
+            digest = hashlib.sha256()
+            for folder in DIGEST_FOLDERS:
+                for root, dirs, files in os.walk(folder):
+                    dirs.sort()
+                    for name in sorted(files):
+                        path = os.path.normpath(os.path.join(root, name))
+                        if path.startswith(DIGEST_SKIPPED) or "__pycache__" in path:
+                            continue
+                        digest.update(path.encode() + b"\0")
+                        with open(path, "rb") as handle:
+                            digest.update(hashlib.sha256(handle.read()).digest())
+            version = subprocess.run(["verilator", "--version"], capture_output=True, text=True)
+            digest.update(version.stdout.encode())
+            digest_cache["sources"] = digest.hexdigest()
+        return digest_cache["sources"]
+
+
+def coverage_build(test, coverage):
+    """Whether the build of this test counts lines and branches."""
+    return bool(coverage.get("config")) and (test.top, os.path.normpath(test.filelist)) == (
+        coverage["top"], os.path.normpath(coverage["filelist"]))
+
+
+def verilator_flags(test, coverage):
+    """Verilator options of a build, without the folder and the job count."""
+    flags = [
+        "--binary", "--timing", "--assert", "-Wno-fatal",
         "--x-assign", "unique", "--x-initial", "unique",
-        "-CFLAGS", "-O1",
-        "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O1", "-MAKEFLAGS", "OPT_GLOBAL=-O1",
-        "-j", str(build_jobs),
-        "--top-module", test.top, "-f", test.filelist,
-        "-Mdir", build_dir, "-o", "sim",
     ]
+    # Compile the run-once code at -O0 and pass no -CFLAGS -O1, which would
+    # come last and override it. At -O1 the coverage set-up code alone takes
+    # gcc over a quarter of an hour. Never -march=native.
+    flags += ["-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0",
+              "-MAKEFLAGS", "OPT_GLOBAL=-O1"]
+    if coverage_build(test, coverage):
+        flags += ["--coverage-line", "--coverage-user", os.path.normpath(coverage["config"])]
+    return flags + ["--top-module", test.top, "-f", test.filelist]
+
+
+def build_dir_of(test, out_dir, coverage):
+    suffix = "__coverage" if coverage_build(test, coverage) else ""
+    return os.path.join(out_dir, "verilator", build_key(test) + suffix)
+
+
+def key_of(*parts):
+    return hashlib.sha256("\0".join(parts).encode()).hexdigest()
+
+
+def run_key(test, coverage):
+    """Key of the coverage data of one run: sources, build, this runner and test line."""
+    with open(os.path.abspath(__file__), "rb") as handle:
+        runner = hashlib.sha256(handle.read()).hexdigest()
+    return key_of(source_digest(), *verilator_flags(test, coverage), runner, "run", *test.words)
+
+
+def read_text(path):
+    try:
+        with open(path) as handle:
+            return handle.read().strip()
+    except OSError:
+        return None
+
+
+def verilator_build(test, out_dir, build_jobs, coverage):
+    build_dir = build_dir_of(test, out_dir, coverage)
+    binary = os.path.join(build_dir, "sim")
+    stamp = os.path.join(build_dir, "build.key")
+    flags = verilator_flags(test, coverage)
+    key = key_of(source_digest(), *flags)
+    if read_text(stamp) == key and os.path.exists(binary):
+        say(f"build reused: {test.top} {test.filelist} ({build_dir}, sources unchanged)")
+        return binary
+    os.makedirs(build_dir, exist_ok=True)
+    if os.path.exists(stamp):
+        os.remove(stamp)
+    command = ["verilator"] + flags + ["-j", str(build_jobs), "-Mdir", build_dir, "-o", "sim"]
+    kind = "with coverage counters " if coverage_build(test, coverage) else ""
+    say(f"build started: {test.top} {test.filelist} {kind}on {build_jobs} jobs")
     started = time.time()
     code, timed_out = run_command(command, os.path.join(build_dir, "build.log"), BUILD_TIMEOUT)
-    binary = os.path.join(build_dir, "sim")
     ok = code == 0 and not timed_out and os.path.exists(binary)
     say(f"build {'ok' if ok else 'FAILED'}: {test.top} {test.filelist} "
         f"({time.time() - started:.0f} s, {build_dir}/build.log)")
+    if ok:
+        with open(stamp, "w") as handle:
+            handle.write(key + "\n")
     return binary if ok else None
 
 
@@ -189,15 +278,25 @@ def check_log(log_path, name):
     return None if seen_pass else f"no '{passed_line}' line"
 
 
-def run_one(test, simulator, binary, out_dir):
+def run_one(test, simulator, binary, out_dir, coverage):
     test_dir = os.path.join(out_dir, test.name)
     run_dir = simulator_dir(test, simulator, out_dir)
     plusargs = [f"+test_name={test.name}", f"+seed={test.seed}", f"+test_dir={run_dir}"]
     plusargs += test.plusargs
+    counted = simulator == "verilator" and coverage_build(test, coverage)
+    data = os.path.abspath(os.path.join(run_dir, "coverage.dat"))
+    stamp = os.path.join(run_dir, "coverage.key")
+    if counted:
+        for path in (stamp, data):
+            if os.path.exists(path):
+                os.remove(path)
     if simulator == "verilator":
         if binary is None:
             return "BUILD-ERROR", "Verilator build failed", 0.0
-        command = [binary, "+verilator+rand+reset+2", f"+verilator+seed+{test.seed}"] + plusargs
+        command = [binary, "+verilator+rand+reset+2", f"+verilator+seed+{test.seed}"]
+        if counted:
+            command.append(f"+verilator+coverage+file+{data}")
+        command += plusargs
     else:
         if not binary:
             return "BUILD-ERROR", "four-state elaboration failed", 0.0
@@ -233,6 +332,13 @@ def run_one(test, simulator, binary, out_dir):
         code, timed_out = run_command(command, check_log_path, test.timeout)
         if timed_out or code != 0:
             return "FAIL", f"two-instance check failed, see {check_log_path}", elapsed
+
+    # Key the coverage data of a passing run
+    if counted:
+        if not os.path.exists(data):
+            return "FAIL", f"no coverage data {data}", elapsed
+        with open(stamp, "w") as handle:
+            handle.write(run_key(test, coverage) + "\n")
     return "PASS", "", elapsed
 
 
@@ -277,6 +383,66 @@ def simulator_dir(test, simulator, out_dir):
     return run_dir
 
 
+class Work:
+    """One step for the scheduler: a build, an elaboration, a model or a run."""
+
+    def __init__(self, action, slots, rank, needs=()):
+        self.action = action
+        self.slots = slots
+        self.rank = rank
+        self.needs = list(needs)
+        self.finished = False
+        self.result = None
+
+
+def schedule(works, jobs):
+    """Run every step once its needs are done, highest rank first, within jobs slots."""
+    condition = threading.Condition()
+    free = [jobs]
+    pending = list(works)
+    running = [0]
+
+    def body(work, slots):
+        try:
+            work.result = work.action()
+        except Exception as error:  # a crash fails the step, never the whole wait
+            work.result = error
+            say(f"runner error: {error!r}")
+        with condition:
+            free[0] += slots
+            running[0] -= 1
+            work.finished = True
+            condition.notify_all()
+
+    with condition:
+        while pending or running[0]:
+            ready = [work for work in pending if all(need.finished for need in work.needs)]
+            ready.sort(key=lambda work: work.rank(), reverse=True)
+            for work in ready:
+                slots = min(work.slots, jobs)
+                if slots <= free[0]:
+                    free[0] -= slots
+                    running[0] += 1
+                    pending.remove(work)
+                    threading.Thread(target=body, args=(work, slots), daemon=True).start()
+            condition.wait()
+
+
+crossings_cache = {}
+
+
+def crossings_of(test, out_dir):
+    """Crossings of a test's event file, one SLOT line each."""
+    if test.name not in crossings_cache:
+        events = os.path.join(out_dir, test.name, "events.txt")
+        try:
+            with open(events) as handle:
+                crossings_cache[test.name] = sum(1 for line in handle if line.startswith("SLOT"))
+        except OSError:
+            crossings_cache[test.name] = 0
+    return crossings_cache[test.name]
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--tests", default="dv/tests/tests.txt")
@@ -286,7 +452,14 @@ def main():
     parser.add_argument("--only", action="append", help="run only this test (repeatable)")
     parser.add_argument("--sim", choices=SIMULATORS, help="run only in this simulator")
     parser.add_argument("--results", help="results table (default OUT/results.tsv)")
+    parser.add_argument("--coverage-config", help="Verilator configuration file of the coverage build")
+    parser.add_argument("--coverage-top", default="tb_top")
+    parser.add_argument("--coverage-filelist", default="dv/tb/tb_sim.f")
     args = parser.parse_args()
+    coverage = {"config": args.coverage_config, "top": args.coverage_top,
+                "filelist": args.coverage_filelist}
+    if args.coverage_config and not os.path.exists(args.coverage_config):
+        sys.exit(f"coverage configuration {args.coverage_config} is missing")
 
     if not os.path.exists(args.tests):
         sys.exit(f"test list {args.tests} is missing, so no test can run")
@@ -311,51 +484,61 @@ def main():
     for test in tests:
         os.makedirs(os.path.join(args.out, test.name), exist_ok=True)
     say(f"test: {len(tests)} tests, {len(runs)} runs, {args.jobs} jobs")
+    works = []
 
-    # Build the Verilator models in the background; four-state runs go on meanwhile
+    # Build each Verilator model. The one of the most runs is on the critical
+    # path, so it gets the jobs that the others and a quarter kept for the
+    # four-state runs leave.
     builds = {}
     for test, simulator in runs:
         if simulator == "verilator":
-            builds.setdefault(build_key(test), test)
-    build_pool = concurrent.futures.ThreadPoolExecutor(max(1, len(builds)))
-    build_jobs = max(1, args.jobs // max(1, min(len(builds), args.jobs)))
-    binaries = {key: build_pool.submit(verilator_build, test, args.out, build_jobs)
-                for key, test in builds.items()}
+            builds.setdefault(build_key(test), []).append(test)
+    largest = max(builds, key=lambda key: len(builds[key])) if builds else None
+    others = max(1, args.jobs // 8) * (len(builds) - 1)
+    build_works = {}
+    for key, users in builds.items():
+        if key == largest:
+            jobs = max(1, args.jobs - others - args.jobs // 4)
+        else:
+            jobs = max(1, args.jobs // 8)
+        build_works[key] = Work(
+            lambda test=users[0], jobs=jobs: verilator_build(test, args.out, jobs, coverage),
+            jobs, lambda size=len(users): (3, size))
+    works += build_works.values()
 
     # Elaborate for the four-state simulator
-    elaborations = {}
+    elaboration_works = {}
     for test, simulator in runs:
-        if simulator == "fourstate":
-            elaborations.setdefault(build_key(test), test)
-    elaborated = {}
-    if elaborations:
-        with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-            futures = {key: pool.submit(fourstate_build, test, args.out)
-                       for key, test in elaborations.items()}
-            elaborated = {key: future.result() for key, future in futures.items()}
+        if simulator == "fourstate" and build_key(test) not in elaboration_works:
+            elaboration_works[build_key(test)] = Work(
+                lambda test=test: fourstate_build(test, args.out), 1, lambda: (2, 10 ** 9))
+    works += elaboration_works.values()
 
-    # Generate the model outputs
-    model_errors = {}
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = {test.name: pool.submit(run_model, test, args.out)
-                   for test in tests if test.scenario and any(t is test for t, _ in runs)}
-        for name, future in futures.items():
-            if future.result():
-                model_errors[name] = future.result()
+    # Generate the model outputs, the longest tests first
+    model_works = {}
+    for test in tests:
+        if test.scenario and any(t is test for t, _ in runs):
+            model_works[test.name] = Work(
+                lambda test=test: run_model(test, args.out), 1,
+                lambda test=test: (2, test.timeout))
+    works += model_works.values()
 
     # Run
     results = []
     done = [0]
 
     def task(test, simulator):
-        if test.name in model_errors:
-            status, detail, elapsed = "FAIL", model_errors[test.name], 0.0
+        model = model_works.get(test.name)
+        if model and model.result:
+            status, detail, elapsed = "FAIL", str(model.result), 0.0
         else:
             if simulator == "verilator":
-                built = binaries[build_key(test)].result()
+                built = build_works[build_key(test)].result
             else:
-                built = elaborated.get(build_key(test))
-            status, detail, elapsed = run_one(test, simulator, built, args.out)
+                built = elaboration_works[build_key(test)].result
+            if isinstance(built, Exception):
+                built = None
+            status, detail, elapsed = run_one(test, simulator, built, args.out, coverage)
         if status != "PASS" and test.name in known:
             shown = "KNOWN-FAIL"
         elif status == "PASS" and test.name in known:
@@ -369,12 +552,21 @@ def main():
             + (f": {detail}" if detail else ""))
         return test, simulator, status, detail, elapsed
 
-    # Four-state runs first, so that they fill the wait for the Verilator build
-    ordered = sorted(runs, key=lambda run: run[1] == "verilator")
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = [pool.submit(task, test, simulator) for test, simulator in ordered]
-        results = [future.result() for future in futures]
-    build_pool.shutdown()
+    run_works = []
+    for test, simulator in runs:
+        needs = [build_works[build_key(test)] if simulator == "verilator"
+                 else elaboration_works[build_key(test)]]
+        if test.name in model_works:
+            needs.append(model_works[test.name])
+        run_works.append(Work(
+            lambda test=test, simulator=simulator: task(test, simulator), 1,
+            lambda test=test: (1, test.timeout, crossings_of(test, args.out)), needs))
+    works += run_works
+    schedule(works, args.jobs)
+    for work, (test, simulator) in zip(run_works, runs):
+        if isinstance(work.result, Exception):
+            work.result = (test, simulator, "FAIL", f"runner error: {work.result!r}", 0.0)
+    results = [work.result for work in run_works]
 
     results_path = args.results or os.path.join(args.out, "results.tsv")
     with open(results_path, "w") as handle:
