@@ -2,8 +2,9 @@
 #
 # make ci                       lint test elab mutants coverage formal, the checks of CI
 # make synth                    whole-instance synthesis and timing
+# make gatesim                  the basic test on the synthesized netlist, from X
 # make pnr [PNR_UNITS=...]      unit-by-unit layout and equivalence
-# The tool commands behind elab, synth, pnr and the four-state simulator are
+# The tool commands behind elab, synth, gatesim, pnr and the four-state simulator are
 # in tools/tools.mk, and tools/README.rst says which tool runs each step.
 
 SHELL := /bin/bash
@@ -29,7 +30,7 @@ include tools/tools.mk
 .PHONY: help ci lint test accuracy coverage formal mutants mutants-draw synth pnr clean
 
 help:
-	@echo "targets: lint test elab mutants coverage formal synth pnr accuracy mutants-draw clean"
+	@echo "targets: lint test elab mutants coverage formal synth gatesim pnr accuracy mutants-draw clean"
 	@echo "CI runs: make lint test elab mutants coverage formal"
 
 ci: lint test elab mutants coverage formal
