@@ -86,6 +86,21 @@ with the crossing number. During playback the register block drives beat k
 of the replayed crossing on ``m_play_data`` with ``m_play_valid`` high in
 P+8+k, and the receivers take it in place of every deskewed lane word.
 
+APB timing
+----------
+
+Register reads answer with no wait state, so the APB port cannot both
+register its inputs on entry and drive ``s_apb_prdata`` from a register.
+The setup phase decides ``s_apb_pready``, ``s_apb_pslverr`` and whether a
+write is accepted, and stores the address, data and strobes. In the access
+phase the read word is selected from the stored address and driven onto
+``s_apb_prdata`` through logic, which is the one output of the block that
+does not come straight from a register. The values it selects are those of
+the setup clock: status is copied into registers in that clock, and the
+counters see their events and clears one clock late. Spy memory accesses
+start from the setup phase and return their word from a register after
+their two wait states.
+
 Timing control to receivers
 ---------------------------
 

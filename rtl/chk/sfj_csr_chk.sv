@@ -11,6 +11,8 @@ module sfj_csr_chk #(
     input logic                        s_apb_penable,
     input logic                        s_apb_pready,
     input logic                        s_apb_pslverr,
+    input logic [                31:0] s_apb_prdata,
+    input logic                        write_apply,
     input logic                        m_swap_req,
     input logic                        m_resync,
     input logic                        m_lat_clear,
@@ -26,10 +28,17 @@ module sfj_csr_chk #(
     input logic [                 1:0] spy_state,
     input logic                        m_play_valid,
     input logic                        ram_capture,
+    input logic                        ram_output,
     input logic                        ram_play,
     input logic                        ram_apb_read,
     input logic                        ram_apb_write
 );
+
+  // Hold off checks in the last clock of a reset
+  // disable iff reads rst_n after the clock edge, so an attempt that starts
+  // in the last reset clock would see state that the reset has just cleared.
+  logic rst_n_past;
+  always_ff @(posedge clk) rst_n_past <= rst_n;
 
   localparam logic [1:0] ST_ARMED = 2'd1;
   localparam logic [1:0] ST_TRIGGERED = 2'd2;
@@ -46,31 +55,37 @@ module sfj_csr_chk #(
   assert property (@(posedge clk) !rst_n |=> !s_apb_pready);
 
   a_error_with_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pslverr |-> s_apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) s_apb_pslverr |-> s_apb_pready);
 
   a_ready_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
                    s_apb_pready |-> s_apb_psel && s_apb_penable);
 
   a_ready_one_clock :
-  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pready |=> !s_apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) s_apb_pready |=> !s_apb_pready);
+
+  a_data_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) !s_apb_pready |-> s_apb_prdata == 32'd0);
+
+  a_write_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) write_apply |-> s_apb_pready);
 
   a_wait_states :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
                    s_apb_psel && s_apb_penable && !s_apb_pready |-> ##[1:4] s_apb_pready);
 
   // Command pulses
   a_swap_req_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) m_swap_req |=> !m_swap_req);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_swap_req |=> !m_swap_req);
 
   a_resync_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) m_resync |=> !m_resync);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_resync |=> !m_resync);
 
   a_lat_clear_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) m_lat_clear |=> !m_lat_clear);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_lat_clear |=> !m_lat_clear);
 
   a_cnt_clear_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) cnt_clear |=> !cnt_clear);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) cnt_clear |=> !cnt_clear);
 
   // Counters step by at most one and never wrap
   logic clear_prev;
@@ -88,35 +103,44 @@ module sfj_csr_chk #(
     end
 
     a_count_step :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
                      prev_valid && !clear_prev |->
                      count == count_prev || {1'b0, count} == {1'b0, count_prev} + 1'b1);
 
     a_count_clear :
-    assert property (@(posedge clk) disable iff (!rst_n) prev_valid && clear_prev |-> count <= 1);
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) prev_valid && clear_prev |-> count <= 1);
   end
 
   // Timing that the spy relies on
   a_flags_after_first_token :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
                    s_flags_valid |-> first_delay[FLAGS_DELAY-1]);
 
   a_spy_beat_matches_token :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
                    s_spy_in_valid |-> tok_valid && tok_slot == s_spy_in_beat);
 
   // Spy ring and playback
   a_record_while_capturing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
                    m_spy_rec |-> spy_state == ST_ARMED || spy_state == ST_TRIGGERED);
 
   a_play_whole_crossing :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) $rose(
       m_play_valid
   ) |-> m_play_valid [* `SFJ_BEATS]);
 
+  // Memory addresses follow the ring state alone
+  wire capturing = spy_state == ST_ARMED || spy_state == ST_TRIGGERED;
+
+  a_capture_while_capturing :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) ram_capture || ram_output |-> capturing);
+
+  a_apb_while_not_capturing :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) ram_apb_read || ram_apb_write |-> !capturing);
+
   a_one_memory_user :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) $onehot0(
       {ram_capture, ram_play, ram_apb_read, ram_apb_write}
   ));
 
@@ -129,10 +153,12 @@ bind sfj_csr sfj_csr_chk u_sfj_csr_chk (
     .s_apb_penable (s_apb_penable),
     .s_apb_pready  (s_apb_pready),
     .s_apb_pslverr (s_apb_pslverr),
+    .s_apb_prdata  (s_apb_prdata),
+    .write_apply   (write_apply),
     .m_swap_req    (m_swap_req),
     .m_resync      (m_resync),
     .m_lat_clear   (m_lat_clear),
-    .cnt_clear     (cnt_clear_reg),
+    .cnt_clear     (u_cnt.clear_reg),
     .counts        (u_cnt.count_reg),
     .s_flags_valid (s_flags_valid),
     .tok_valid     (s_tok[`SFJ_TOK_VALID]),
@@ -144,6 +170,7 @@ bind sfj_csr sfj_csr_chk u_sfj_csr_chk (
     .spy_state     (u_spy.state_reg),
     .m_play_valid  (m_play_valid),
     .ram_capture   (u_spy.u_mem.s_in_write),
+    .ram_output    (u_spy.u_mem.s_out_write),
     .ram_play      (u_spy.u_mem.s_play_read),
     .ram_apb_read  (u_spy.u_mem.s_mem_start),
     .ram_apb_write (u_spy.u_mem.write_back)

@@ -85,6 +85,10 @@ module sfj_csr (
   reg [31:0] prdata_reg;
   reg pslverr_reg;
   reg write_ok_reg;
+  reg read_reg;
+  reg [WORD_ADDR_W-1:0] access_addr_reg;
+  reg [31:0] wdata_reg;
+  reg [3:0] wstrb_reg;
   reg [XNUM_W-1:0] orbit_len_reg;
   reg swap_req_reg;
   reg resync_reg;
@@ -98,7 +102,14 @@ module sfj_csr (
 
   reg ctrl_hit;
   reg ctrl_refuse;
-  reg [31:0] ctrl_rdata;
+
+  // TTC status of the setup phase
+  reg [3:0] status_reg;
+  reg [XNUM_W-1:0] xnum_reg;
+  reg [`SFJ_PHASE_W-1:0] phase_reg;
+  reg [31:0] orbit_count_reg;
+  reg [23:0] latency_reg;
+  reg latency_valid_reg;
 
   wire cfg_hit;
   wire cfg_refuse;
@@ -109,54 +120,61 @@ module sfj_csr (
   wire spy_hit;
   wire spy_refuse;
   wire spy_mem;
+  wire spy_busy;
   wire [31:0] spy_rdata;
   wire spy_mem_done;
   wire [31:0] spy_mem_rdata;
 
   wire [WORD_ADDR_W-1:0] word_addr = s_apb_paddr[ADDR_W-1:2];
   wire setup = s_apb_psel & ~s_apb_penable;
-  wire [31:0] write_mask = {
-    {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
-  };
+
+  // Expand byte strobes to bit masks
+  function [31:0] strobe_mask;
+    input [3:0] strobe;
+    begin
+      strobe_mask = {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
+    end
+  endfunction
+
+  wire [XNUM_W-1:0] setup_mask = {{(XNUM_W - 8) {s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}};
+  wire [31:0] write_mask = strobe_mask(wstrb_reg);
 
   // Apply an accepted write in its access phase
-  wire write_apply = write_ok_reg & pready_reg & s_apb_psel & s_apb_penable;
+  // write_ok_reg is set only beside pready_reg, and APB holds address, data
+  // and strobes from the setup phase on, so the write uses the copies taken
+  // in the setup phase and no input of the access phase.
+  wire write_apply = write_ok_reg;
 
   // Merge ORBIT_LEN bytes
-  wire [    XNUM_W-1:0] orbit_len_merged = (orbit_len_reg & ~write_mask[XNUM_W-1:0]) |
-                                           (s_apb_pwdata[XNUM_W-1:0] & write_mask[XNUM_W-1:0]);
+  wire [XNUM_W-1:0] orbit_len_check = (orbit_len_reg & ~setup_mask) |
+                                      (s_apb_pwdata[XNUM_W-1:0] & setup_mask);
+  wire [XNUM_W-1:0] orbit_len_merged = (orbit_len_reg & ~write_mask[XNUM_W-1:0]) |
+                                       (wdata_reg[XNUM_W-1:0] & write_mask[XNUM_W-1:0]);
 
   // Decode the control block
   always @* begin
     ctrl_hit    = 1'b1;
     ctrl_refuse = 1'b0;
-    ctrl_rdata  = 32'd0;
     case (word_addr)
       ADDR_ID: begin
-        ctrl_rdata  = ID_VALUE;
         ctrl_refuse = s_apb_pwrite;
       end
       ADDR_CTRL: begin
-        ctrl_rdata = 32'd0;
+        ctrl_refuse = 1'b0;
       end
       ADDR_STATUS: begin
-        ctrl_rdata  = {28'd0, s_swap_busy, s_swap_pending, s_resyncing, s_locked};
         ctrl_refuse = s_apb_pwrite;
       end
       ADDR_ORBIT_LEN: begin
-        ctrl_rdata  = {{(32 - XNUM_W) {1'b0}}, orbit_len_reg};
-        ctrl_refuse = s_apb_pwrite & (orbit_len_merged == {XNUM_W{1'b0}});
+        ctrl_refuse = s_apb_pwrite & (orbit_len_check == {XNUM_W{1'b0}});
       end
       ADDR_CROSSING: begin
-        ctrl_rdata  = {12'd0, s_phase, 4'd0, s_xnum};
         ctrl_refuse = s_apb_pwrite;
       end
       ADDR_ORBIT_COUNT: begin
-        ctrl_rdata  = s_orbit_count;
         ctrl_refuse = s_apb_pwrite;
       end
       ADDR_LATENCY: begin
-        ctrl_rdata  = {s_lat_valid, 7'd0, s_lat_max, s_lat_min, s_lat_last};
         ctrl_refuse = s_apb_pwrite;
       end
       default: begin
@@ -166,11 +184,14 @@ module sfj_csr (
   end
 
   // Combine the blocks
-  wire        hit = ctrl_hit | cfg_hit | cnt_hit | spy_hit;
-  wire        refuse = ctrl_refuse | cfg_refuse | cnt_refuse | spy_refuse;
-  wire        error = ~hit | refuse;
-  wire        mem_start = setup & spy_mem & ~error;
-  wire [31:0] read_data = ctrl_rdata | cfg_rdata | cnt_rdata | spy_rdata;
+  wire hit = ctrl_hit | cfg_hit | cnt_hit | spy_hit;
+  wire refuse = ctrl_refuse | cfg_refuse | cnt_refuse | spy_refuse;
+  wire error = ~hit | refuse;
+
+  // Start a spy memory access
+  // Spy memory addresses belong to no other block, so their hit and
+  // refusal come from the spy alone.
+  wire mem_start = setup & spy_mem & ~spy_busy;
 
   // Answer registers in the access phase, memories when their data is back
   always @* begin
@@ -182,9 +203,6 @@ module sfj_csr (
       pready_next   = 1'b1;
       pslverr_next  = error;
       write_ok_next = s_apb_pwrite & ~error;
-      if (!s_apb_pwrite && !error) begin
-        prdata_next = read_data;
-      end
     end else if (spy_mem_done) begin
       pready_next = 1'b1;
       if (!s_apb_pwrite) begin
@@ -195,29 +213,70 @@ module sfj_csr (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pready_reg   <= 1'b0;
-      pslverr_reg  <= 1'b0;
-      prdata_reg   <= 32'd0;
-      write_ok_reg <= 1'b0;
+      pready_reg      <= 1'b0;
+      pslverr_reg     <= 1'b0;
+      prdata_reg      <= 32'd0;
+      write_ok_reg    <= 1'b0;
+      read_reg        <= 1'b0;
+      access_addr_reg <= {WORD_ADDR_W{1'b0}};
     end else begin
-      pready_reg   <= pready_next;
-      pslverr_reg  <= pslverr_next;
-      prdata_reg   <= prdata_next;
-      write_ok_reg <= write_ok_next;
+      pready_reg      <= pready_next;
+      pslverr_reg     <= pslverr_next;
+      prdata_reg      <= prdata_next;
+      write_ok_reg    <= write_ok_next;
+      read_reg        <= setup & ~s_apb_pwrite;
+      access_addr_reg <= word_addr;
     end
   end
+
+  // Take write data in the setup phase
+  always @(posedge clk) begin
+    wdata_reg <= s_apb_pwdata;
+    wstrb_reg <= s_apb_pstrb;
+  end
+
+  // Hold the TTC status of the setup phase
+  always @(posedge clk) begin
+    status_reg        <= {s_swap_busy, s_swap_pending, s_resyncing, s_locked};
+    xnum_reg          <= s_xnum;
+    phase_reg         <= s_phase;
+    orbit_count_reg   <= s_orbit_count;
+    latency_reg       <= {s_lat_max, s_lat_min, s_lat_last};
+    latency_valid_reg <= s_lat_valid;
+  end
+
+  // Read the control block in the access phase
+  reg [31:0] ctrl_rdata;
+  always @* begin
+    case (access_addr_reg)
+      ADDR_ID:          ctrl_rdata = ID_VALUE;
+      ADDR_STATUS:      ctrl_rdata = {28'd0, status_reg};
+      ADDR_ORBIT_LEN:   ctrl_rdata = {{(32 - XNUM_W) {1'b0}}, orbit_len_reg};
+      ADDR_CROSSING:    ctrl_rdata = {12'd0, phase_reg, 4'd0, xnum_reg};
+      ADDR_ORBIT_COUNT: ctrl_rdata = orbit_count_reg;
+      ADDR_LATENCY:     ctrl_rdata = {latency_valid_reg, 7'd0, latency_reg};
+      default:          ctrl_rdata = 32'd0;
+    endcase
+  end
+
+  // Select the read data in the access phase
+  // A register read is decoded and answered from registers in its access
+  // phase, so PRDATA leaves through this multiplexer rather than from a
+  // register. The values are those of the setup phase, because everything
+  // that can change between the two clocks is read a clock late.
+  wire [31:0] read_data = {32{read_reg}} & (ctrl_rdata | cfg_rdata | cnt_rdata | spy_rdata);
 
   // Write ORBIT_LEN
   always @(posedge clk) begin
     if (!rst_n) begin
       orbit_len_reg <= `SFJ_ORBIT_LEN_DEFAULT;
-    end else if (write_apply && word_addr == ADDR_ORBIT_LEN) begin
+    end else if (write_apply && access_addr_reg == ADDR_ORBIT_LEN) begin
       orbit_len_reg <= orbit_len_merged;
     end
   end
 
   // Pulse CTRL commands
-  wire ctrl_act = write_apply & (word_addr == ADDR_CTRL) & s_apb_pstrb[0];
+  wire ctrl_act = write_apply & (access_addr_reg == ADDR_CTRL) & wstrb_reg[0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -226,10 +285,10 @@ module sfj_csr (
       lat_clear_reg <= 1'b0;
       cnt_clear_reg <= 1'b0;
     end else begin
-      swap_req_reg  <= ctrl_act & s_apb_pwdata[CTRL_SWAP_REQ];
-      resync_reg    <= ctrl_act & s_apb_pwdata[CTRL_RESYNC];
-      lat_clear_reg <= ctrl_act & s_apb_pwdata[CTRL_LAT_CLEAR];
-      cnt_clear_reg <= ctrl_act & s_apb_pwdata[CTRL_CNT_CLEAR];
+      swap_req_reg  <= ctrl_act & wdata_reg[CTRL_SWAP_REQ];
+      resync_reg    <= ctrl_act & wdata_reg[CTRL_RESYNC];
+      lat_clear_reg <= ctrl_act & wdata_reg[CTRL_LAT_CLEAR];
+      cnt_clear_reg <= ctrl_act & wdata_reg[CTRL_CNT_CLEAR];
     end
   end
 
@@ -238,8 +297,9 @@ module sfj_csr (
       .rst_n        (rst_n),
       .s_word_addr  (word_addr),
       .s_write      (s_apb_pwrite),
+      .s_access_addr(access_addr_reg),
       .s_write_apply(write_apply),
-      .s_wdata      (s_apb_pwdata),
+      .s_wdata      (wdata_reg),
       .s_wmask      (write_mask),
       .s_swap_busy  (s_swap_busy),
       .m_hit        (cfg_hit),
@@ -260,6 +320,7 @@ module sfj_csr (
       .rst_n         (rst_n),
       .s_word_addr   (word_addr),
       .s_write       (s_apb_pwrite),
+      .s_access_addr (access_addr_reg),
       .s_clear       (cnt_clear_reg),
       .s_marker_error(s_marker_error),
       .s_flags_valid (s_flags_valid),
@@ -277,12 +338,14 @@ module sfj_csr (
       .s_word_addr    (word_addr),
       .s_write        (s_apb_pwrite),
       .s_write_apply  (write_apply),
-      .s_wdata        (s_apb_pwdata),
+      .s_setup_command(s_apb_pwdata[2:0] & setup_mask[2:0]),
+      .s_wdata        (wdata_reg),
       .s_wmask        (write_mask),
       .s_mem_start    (mem_start),
       .m_hit          (spy_hit),
       .m_refuse       (spy_refuse),
       .m_mem          (spy_mem),
+      .m_busy         (spy_busy),
       .m_rdata        (spy_rdata),
       .m_mem_done     (spy_mem_done),
       .m_mem_rdata    (spy_mem_rdata),
@@ -311,7 +374,7 @@ module sfj_csr (
   // Gate ready with the reset input so that an access phase in the first
   // reset clock does not complete, because the write it carries is dropped
   assign s_apb_pready  = pready_reg & rst_n;
-  assign s_apb_prdata  = prdata_reg;
+  assign s_apb_prdata  = prdata_reg | read_data;
   assign s_apb_pslverr = pslverr_reg;
   assign m_swap_req    = swap_req_reg;
   assign m_resync      = resync_reg;

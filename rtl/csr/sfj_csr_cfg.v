@@ -6,6 +6,7 @@ module sfj_csr_cfg (
     input  wire                                   rst_n,
     input  wire [            `SFJ_APB_ADDR_W-3:0] s_word_addr,
     input  wire                                   s_write,
+    input  wire [            `SFJ_APB_ADDR_W-3:0] s_access_addr,
     input  wire                                   s_write_apply,
     input  wire [                           31:0] s_wdata,
     input  wire [                           31:0] s_wmask,
@@ -33,6 +34,7 @@ module sfj_csr_cfg (
   localparam integer MASK_BITS = `SFJ_MASK_BITS;
   localparam integer MASK_WORDS = MASK_BITS / 32;
   localparam [1:0] SIZE_END = `SFJ_SIZES;
+  localparam integer EDGES_PER_SIZE = `SFJ_ET_EDGES;
   localparam [2:0] EDGE_END = `SFJ_ET_EDGES;
   localparam [5:0] MASK_END = 6'd35;
   localparam [7:0] COEF_END = `SFJ_COEFS;
@@ -66,96 +68,98 @@ module sfj_csr_cfg (
   reg [MASK_BITS-1:0] mask_reg;
   reg [COEFS*COEF_W-1:0] coef_reg;
 
-  // Write selects, one per register word
-  reg noise_write_reg;
-  reg cap_write_reg;
-  reg [SIZES-1:0] seed_write_reg;
-  reg [SIZES-1:0] sum_thr_write_reg;
-  reg [CNT_THRS-1:0] cnt_thr_write_reg;
-  reg [EDGES-1:0] edge_write_reg;
-  reg [MASK_WORDS-1:0] mask_write_reg;
-  reg [COEFS-1:0] coef_write_reg;
-
-  // Decode the edge, mask and coefficient pages
+  // Decode the pages for the hit
   wire [1:0] edge_size = s_word_addr[4:3];
   wire [2:0] edge_number = s_word_addr[2:0];
-  wire [4:0] edge_index = {edge_size, 3'd0} - {3'd0, edge_size} + {2'd0, edge_number};
-  wire edge_sel = (s_word_addr[WORD_ADDR_W-1:6] == PAGE_EDGE) & ~s_word_addr[5] &
+  wire edge_hit = (s_word_addr[WORD_ADDR_W-1:6] == PAGE_EDGE) & ~s_word_addr[5] &
                   (edge_size < SIZE_END) & (edge_number < EDGE_END);
 
   wire [5:0] mask_index = s_word_addr[5:0];
-  wire mask_sel = (s_word_addr[WORD_ADDR_W-1:6] == PAGE_MASK) & (mask_index < MASK_END);
+  wire mask_hit = (s_word_addr[WORD_ADDR_W-1:6] == PAGE_MASK) & (mask_index < MASK_END);
 
   wire [7:0] coef_index = s_word_addr[7:0];
-  wire coef_sel = (s_word_addr[WORD_ADDR_W-1:8] == PAGE_COEF) & (coef_index < COEF_END);
+  wire coef_hit = (s_word_addr[WORD_ADDR_W-1:8] == PAGE_COEF) & (coef_index < COEF_END);
 
-  // Read the addressed register
-  // The selects are exclusive, so the words are ORed rather than prioritized.
+  // Decide the hit in the setup phase
   integer index;
-  reg select;
   always @* begin
-    m_hit   = edge_sel | mask_sel | coef_sel;
-    m_rdata = 32'd0;
-    select  = s_word_addr == ADDR_NOISE;
-    m_hit   = m_hit | select;
-    m_rdata = m_rdata | ({32{select}} & {{(32 - ET_W) {1'b0}}, noise_reg});
-    select  = s_word_addr == ADDR_CAP;
-    m_hit   = m_hit | select;
-    m_rdata = m_rdata | ({32{select}} & {{(32 - ET_W) {1'b0}}, cap_reg});
+    m_hit = edge_hit | mask_hit | coef_hit | (s_word_addr == ADDR_NOISE) |
+            (s_word_addr == ADDR_CAP);
     for (index = 0; index < SIZES; index = index + 1) begin
-      select = s_word_addr == ADDR_SEED + index[WORD_ADDR_W-1:0];
-      m_hit = m_hit | select;
-      m_rdata = m_rdata | ({32{select}} & {{(32 - ET_W) {1'b0}}, seed_reg[ET_W*index+:ET_W]});
-      select = s_word_addr == ADDR_SUM_THR + index[WORD_ADDR_W-1:0];
-      m_hit = m_hit | select;
-      m_rdata = m_rdata | ({32{select}} & {{(32 - THR_W) {1'b0}}, sum_thr_reg[THR_W*index+:THR_W]});
+      m_hit = m_hit | (s_word_addr == ADDR_SEED + index[WORD_ADDR_W-1:0]) |
+              (s_word_addr == ADDR_SUM_THR + index[WORD_ADDR_W-1:0]);
     end
     for (index = 0; index < CNT_THRS; index = index + 1) begin
-      select = s_word_addr == ADDR_CNT_THR + index[WORD_ADDR_W-1:0];
-      m_hit = m_hit | select;
-      m_rdata = m_rdata | ({32{select}} & {{(32 - THR_W) {1'b0}}, cnt_thr_reg[THR_W*index+:THR_W]});
-    end
-    for (index = 0; index < EDGES; index = index + 1) begin
-      select = edge_sel & (edge_index == index[4:0]);
-      m_rdata = m_rdata | ({32{select}} & {{(32 - EDGE_W) {1'b0}}, edge_reg[EDGE_W*index+:EDGE_W]});
-    end
-    for (index = 0; index < MASK_WORDS; index = index + 1) begin
-      select  = mask_sel & (mask_index == index[5:0]);
-      m_rdata = m_rdata | ({32{select}} & mask_reg[32*index+:32]);
-    end
-    for (index = 0; index < COEFS; index = index + 1) begin
-      select = coef_sel & (coef_index == index[7:0]);
-      m_rdata = m_rdata | ({32{select}} & {{(32 - COEF_W) {1'b0}}, coef_reg[COEF_W*index+:COEF_W]});
+      m_hit = m_hit | (s_word_addr == ADDR_CNT_THR + index[WORD_ADDR_W-1:0]);
     end
   end
 
   // Refuse shadow writes while a swap is busy
   assign m_refuse = m_hit & s_write & s_swap_busy;
 
-  // Decode the write address a clock ahead
-  // A write is applied in the access phase, and APB holds the address from
-  // the setup phase on, so the decode of the previous clock is the one of
-  // the write. This keeps the wide decode out of the clock with the input
-  // delay.
-  always @(posedge clk) begin : decode_write
-    integer word;
-    noise_write_reg <= s_word_addr == ADDR_NOISE;
-    cap_write_reg   <= s_word_addr == ADDR_CAP;
-    for (word = 0; word < SIZES; word = word + 1) begin
-      seed_write_reg[word]    <= s_word_addr == ADDR_SEED + word[WORD_ADDR_W-1:0];
-      sum_thr_write_reg[word] <= s_word_addr == ADDR_SUM_THR + word[WORD_ADDR_W-1:0];
+  // Decode the access address, one select per register word
+  wire access_edge = (s_access_addr[WORD_ADDR_W-1:6] == PAGE_EDGE) & ~s_access_addr[5];
+  wire access_mask = s_access_addr[WORD_ADDR_W-1:6] == PAGE_MASK;
+  wire access_coef = s_access_addr[WORD_ADDR_W-1:8] == PAGE_COEF;
+
+  reg noise_sel;
+  reg cap_sel;
+  reg [SIZES-1:0] seed_sel;
+  reg [SIZES-1:0] sum_thr_sel;
+  reg [CNT_THRS-1:0] cnt_thr_sel;
+  reg [EDGES-1:0] edge_sel;
+  reg [MASK_WORDS-1:0] mask_sel;
+  reg [COEFS-1:0] coef_sel;
+  integer size;
+  integer number;
+  always @* begin
+    noise_sel = s_access_addr == ADDR_NOISE;
+    cap_sel   = s_access_addr == ADDR_CAP;
+    for (index = 0; index < SIZES; index = index + 1) begin
+      seed_sel[index]    = s_access_addr == ADDR_SEED + index[WORD_ADDR_W-1:0];
+      sum_thr_sel[index] = s_access_addr == ADDR_SUM_THR + index[WORD_ADDR_W-1:0];
     end
-    for (word = 0; word < CNT_THRS; word = word + 1) begin
-      cnt_thr_write_reg[word] <= s_word_addr == ADDR_CNT_THR + word[WORD_ADDR_W-1:0];
+    for (index = 0; index < CNT_THRS; index = index + 1) begin
+      cnt_thr_sel[index] = s_access_addr == ADDR_CNT_THR + index[WORD_ADDR_W-1:0];
     end
-    for (word = 0; word < EDGES; word = word + 1) begin
-      edge_write_reg[word] <= edge_sel & (edge_index == word[4:0]);
+    for (size = 0; size < SIZES; size = size + 1) begin
+      for (number = 0; number < EDGES_PER_SIZE; number = number + 1) begin
+        edge_sel[EDGES_PER_SIZE*size+number] = access_edge &
+                                               (s_access_addr[4:0] == {size[1:0], number[2:0]});
+      end
     end
-    for (word = 0; word < MASK_WORDS; word = word + 1) begin
-      mask_write_reg[word] <= mask_sel & (mask_index == word[5:0]);
+    for (index = 0; index < MASK_WORDS; index = index + 1) begin
+      mask_sel[index] = access_mask & (s_access_addr[5:0] == index[5:0]);
     end
-    for (word = 0; word < COEFS; word = word + 1) begin
-      coef_write_reg[word] <= coef_sel & (coef_index == word[7:0]);
+    for (index = 0; index < COEFS; index = index + 1) begin
+      coef_sel[index] = access_coef & (s_access_addr[7:0] == index[7:0]);
+    end
+  end
+
+  // Read the addressed register
+  // The selects are exclusive, so the words are ORed rather than prioritized.
+  always @* begin
+    m_rdata = ({32{noise_sel}} & {{(32 - ET_W) {1'b0}}, noise_reg}) |
+              ({32{cap_sel}} & {{(32 - ET_W) {1'b0}}, cap_reg});
+    for (index = 0; index < SIZES; index = index + 1) begin
+      m_rdata = m_rdata | ({32{seed_sel[index]}} & {{(32 - ET_W) {1'b0}}, seed_reg[ET_W*index+:ET_W]});
+      m_rdata = m_rdata |
+                ({32{sum_thr_sel[index]}} & {{(32 - THR_W) {1'b0}}, sum_thr_reg[THR_W*index+:THR_W]});
+    end
+    for (index = 0; index < CNT_THRS; index = index + 1) begin
+      m_rdata = m_rdata |
+                ({32{cnt_thr_sel[index]}} & {{(32 - THR_W) {1'b0}}, cnt_thr_reg[THR_W*index+:THR_W]});
+    end
+    for (index = 0; index < EDGES; index = index + 1) begin
+      m_rdata = m_rdata |
+                ({32{edge_sel[index]}} & {{(32 - EDGE_W) {1'b0}}, edge_reg[EDGE_W*index+:EDGE_W]});
+    end
+    for (index = 0; index < MASK_WORDS; index = index + 1) begin
+      m_rdata = m_rdata | ({32{mask_sel[index]}} & mask_reg[32*index+:32]);
+    end
+    for (index = 0; index < COEFS; index = index + 1) begin
+      m_rdata = m_rdata |
+                ({32{coef_sel[index]}} & {{(32 - COEF_W) {1'b0}}, coef_reg[COEF_W*index+:COEF_W]});
     end
   end
 
@@ -171,44 +175,44 @@ module sfj_csr_cfg (
       mask_reg    <= {MASK_BITS{1'b0}};
       coef_reg    <= {COEFS{COEF_RESET}};
     end else if (s_write_apply) begin
-      if (noise_write_reg) begin
+      if (noise_sel) begin
         noise_reg <= (noise_reg & ~s_wmask[ET_W-1:0]) | (s_wdata[ET_W-1:0] & s_wmask[ET_W-1:0]);
       end
-      if (cap_write_reg) begin
+      if (cap_sel) begin
         cap_reg <= (cap_reg & ~s_wmask[ET_W-1:0]) | (s_wdata[ET_W-1:0] & s_wmask[ET_W-1:0]);
       end
       for (index = 0; index < SIZES; index = index + 1) begin
-        if (seed_write_reg[index]) begin
+        if (seed_sel[index]) begin
           seed_reg[ET_W*index+:ET_W] <= (seed_reg[ET_W*index+:ET_W] & ~s_wmask[ET_W-1:0]) |
                                         (s_wdata[ET_W-1:0] & s_wmask[ET_W-1:0]);
         end
-        if (sum_thr_write_reg[index]) begin
+        if (sum_thr_sel[index]) begin
           sum_thr_reg[THR_W*index+:THR_W] <= (sum_thr_reg[THR_W*index+:THR_W] &
                                               ~s_wmask[THR_W-1:0]) |
                                              (s_wdata[THR_W-1:0] & s_wmask[THR_W-1:0]);
         end
       end
       for (index = 0; index < CNT_THRS; index = index + 1) begin
-        if (cnt_thr_write_reg[index]) begin
+        if (cnt_thr_sel[index]) begin
           cnt_thr_reg[THR_W*index+:THR_W] <= (cnt_thr_reg[THR_W*index+:THR_W] &
                                               ~s_wmask[THR_W-1:0]) |
                                              (s_wdata[THR_W-1:0] & s_wmask[THR_W-1:0]);
         end
       end
       for (index = 0; index < EDGES; index = index + 1) begin
-        if (edge_write_reg[index]) begin
+        if (edge_sel[index]) begin
           edge_reg[EDGE_W*index+:EDGE_W] <= (edge_reg[EDGE_W*index+:EDGE_W] &
                                              ~s_wmask[EDGE_W-1:0]) |
                                             (s_wdata[EDGE_W-1:0] & s_wmask[EDGE_W-1:0]);
         end
       end
       for (index = 0; index < MASK_WORDS; index = index + 1) begin
-        if (mask_write_reg[index]) begin
+        if (mask_sel[index]) begin
           mask_reg[32*index+:32] <= (mask_reg[32*index+:32] & ~s_wmask) | (s_wdata & s_wmask);
         end
       end
       for (index = 0; index < COEFS; index = index + 1) begin
-        if (coef_write_reg[index]) begin
+        if (coef_sel[index]) begin
           coef_reg[COEF_W*index+:COEF_W] <= (coef_reg[COEF_W*index+:COEF_W] &
                                              ~s_wmask[COEF_W-1:0]) |
                                             (s_wdata[COEF_W-1:0] & s_wmask[COEF_W-1:0]);

@@ -6,6 +6,7 @@ module sfj_csr_cnt (
     input  wire                       rst_n,
     input  wire [`SFJ_APB_ADDR_W-3:0] s_word_addr,
     input  wire                       s_write,
+    input  wire [`SFJ_APB_ADDR_W-3:0] s_access_addr,
     input  wire                       s_clear,
     input  wire                       s_marker_error,
     input  wire                       s_flags_valid,
@@ -34,6 +35,8 @@ module sfj_csr_cnt (
 
   reg [COUNTERS*COUNT_W-1:0] count_reg;
   reg [COUNTERS*COUNT_W-1:0] count_next;
+  reg [COUNTERS-1:0] event_reg;
+  reg clear_reg;
 
   // Gather the events of one clock
   wire [COUNTERS-1:0] event_hit = {
@@ -43,6 +46,20 @@ module sfj_csr_cnt (
     {LANES{s_flags_valid}} & s_flags_miss
   };
 
+  // Delay events and clear by one clock
+  // A read selects its counter in the access phase, a clock after its setup
+  // phase, so the counters run a clock late to answer with the count of the
+  // setup phase. The delay also registers these inputs on entry.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      event_reg <= {COUNTERS{1'b0}};
+      clear_reg <= 1'b0;
+    end else begin
+      event_reg <= event_hit;
+      clear_reg <= s_clear;
+    end
+  end
+
   // Count, saturate, clear
   // A clear that meets an event leaves 1, so the event is not lost.
   integer counter;
@@ -50,9 +67,9 @@ module sfj_csr_cnt (
   always @* begin
     for (counter = 0; counter < COUNTERS; counter = counter + 1) begin
       count_old = count_reg[COUNT_W*counter+:COUNT_W];
-      if (s_clear) begin
-        count_next[COUNT_W*counter+:COUNT_W] = event_hit[counter] ? COUNT_ONE : {COUNT_W{1'b0}};
-      end else if (event_hit[counter] && count_old != COUNT_MAX) begin
+      if (clear_reg) begin
+        count_next[COUNT_W*counter+:COUNT_W] = event_reg[counter] ? COUNT_ONE : {COUNT_W{1'b0}};
+      end else if (event_reg[counter] && count_old != COUNT_MAX) begin
         count_next[COUNT_W*counter+:COUNT_W] = count_old + COUNT_ONE;
       end else begin
         count_next[COUNT_W*counter+:COUNT_W] = count_old;
@@ -73,18 +90,19 @@ module sfj_csr_cnt (
   wire [4:0] lane = s_word_addr[4:0];
   wire lane_sel = (s_word_addr[WORD_ADDR_W-1:7] == PAGE_LANE) & (kind < KIND_END) & (lane < LANE_END);
 
-  // Read the addressed counter
+  // Read the counter of the access address
   // The selects are exclusive, so the words are ORed rather than prioritized.
+  wire access_lane = s_access_addr[WORD_ADDR_W-1:7] == PAGE_LANE;
   integer kind_index;
   integer lane_index;
   reg select;
   always @* begin
-    select  = s_word_addr == ADDR_MARKER_ERRORS;
-    m_hit   = lane_sel | select;
+    m_hit   = lane_sel | (s_word_addr == ADDR_MARKER_ERRORS);
+    select  = s_access_addr == ADDR_MARKER_ERRORS;
     m_rdata = {32{select}} & {16'd0, count_reg[COUNT_W*MARKER+:COUNT_W]};
     for (kind_index = 0; kind_index < KINDS; kind_index = kind_index + 1) begin
       for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin
-        select = lane_sel & (kind == kind_index[1:0]) & (lane == lane_index[4:0]);
+        select = access_lane & (s_access_addr[6:0] == {kind_index[1:0], lane_index[4:0]});
         m_rdata = m_rdata |
                   ({32{select}} & {16'd0, count_reg[COUNT_W*(LANES*kind_index+lane_index)+:COUNT_W]});
       end

@@ -7,13 +7,15 @@ module sfj_csr_spy (
     input  wire [`SFJ_APB_ADDR_W-3:0] s_word_addr,
     input  wire                       s_write,
     input  wire                       s_write_apply,
+    input  wire [                2:0] s_setup_command,
     input  wire [               31:0] s_wdata,
     input  wire [               31:0] s_wmask,
     input  wire                       s_mem_start,
     output wire                       m_hit,
     output reg                        m_refuse,
     output wire                       m_mem,
-    output reg  [               31:0] m_rdata,
+    output wire                       m_busy,
+    output wire [               31:0] m_rdata,
     output wire                       m_mem_done,
     output wire [               31:0] m_mem_rdata,
     input  wire                       s_locked,
@@ -159,10 +161,10 @@ module sfj_csr_spy (
   wire capturing = armed | triggered;
   wire playing = (play_state_reg != PL_IDLE) | play_busy;
   wire spy_busy = capturing | playing;
-  wire [2:0] command = s_wdata[2:0] & s_wmask[2:0];
   wire start_ok = ~capturing & ~playing;
-  wire command_ok = (command == CMD_NONE) | ((command == CMD_ARM) & start_ok) |
-                    ((command == CMD_STOP) & spy_busy) | ((command == CMD_PLAY) & start_ok);
+  wire command_ok = (s_setup_command == CMD_NONE) | ((s_setup_command == CMD_ARM) & start_ok) |
+                    ((s_setup_command == CMD_STOP) & spy_busy) |
+                    ((s_setup_command == CMD_PLAY) & start_ok);
 
   // Count valid slots and select tags
   reg [3:0] valid_count;
@@ -185,51 +187,72 @@ module sfj_csr_spy (
   end
 
   // Read registers
-
+  reg [31:0] read_word;
   always @* begin
-    m_rdata  = 32'd0;
-    m_refuse = 1'b0;
+    read_word = 32'd0;
+    m_refuse  = 1'b0;
     if (m_mem) begin
       m_refuse = spy_busy;
     end else if (reg_sel) begin
       case (reg_index)
         REG_CTRL: begin
-          m_rdata  = ctrl_reg;
-          m_refuse = s_write & spy_busy;
+          read_word = ctrl_reg;
+          m_refuse  = s_write & spy_busy;
         end
         REG_CMD: begin
           m_refuse = s_write & ~command_ok;
         end
         REG_STATUS: begin
-          m_rdata = {
+          read_word = {
             4'd0, trig_found_reg, 4'd0, valid_count, 1'b0, trig_slot_reg, 1'b0, playing, state_reg
           };
           m_refuse = s_write;
         end
         REG_PLAY: begin
-          m_rdata  = play_reg;
-          m_refuse = s_write & spy_busy;
+          read_word = play_reg;
+          m_refuse  = s_write & spy_busy;
         end
         default: begin
-          m_rdata  = {14'd0, out_valid_reg[tag_index], in_valid_reg[tag_index], 4'd0, tag_word};
-          m_refuse = s_write;
+          read_word = {14'd0, out_valid_reg[tag_index], in_valid_reg[tag_index], 4'd0, tag_word};
+          m_refuse  = s_write;
         end
       endcase
     end
   end
 
-  // Decode the write address a clock ahead
-  // A write is applied in the access phase, and APB holds the address from
-  // the setup phase on, so the decode of the previous clock is the one of
-  // the write. This keeps the decode out of the clock with the input delay.
-  reg ctrl_write_reg;
-  reg command_write_reg;
-  reg play_write_reg;
+  // Hold the word of the setup phase for the access phase
+  reg [31:0] read_word_reg;
+  always @(posedge clk) begin
+    read_word_reg <= read_word;
+  end
+
+  // Decode the write address and command a clock ahead
+  // A write is applied in the access phase, and APB holds address and data
+  // from the setup phase on, so the decode of the previous clock is the one
+  // of the write. This keeps the decode out of the clock with the input
+  // delay, and the command decode out of the path to the capture enables.
+  reg  ctrl_write_reg;
+  reg  play_write_reg;
+  reg  arm_write_reg;
+  reg  stop_write_reg;
+  reg  play_command_write_reg;
+
+  wire command_sel = reg_sel & (reg_index == REG_CMD);
 
   always @(posedge clk) begin
-    ctrl_write_reg    <= reg_sel & (reg_index == REG_CTRL);
-    command_write_reg <= reg_sel & (reg_index == REG_CMD);
-    play_write_reg    <= reg_sel & (reg_index == REG_PLAY);
+    if (!rst_n) begin
+      ctrl_write_reg         <= 1'b0;
+      play_write_reg         <= 1'b0;
+      arm_write_reg          <= 1'b0;
+      stop_write_reg         <= 1'b0;
+      play_command_write_reg <= 1'b0;
+    end else begin
+      ctrl_write_reg         <= reg_sel & (reg_index == REG_CTRL);
+      play_write_reg         <= reg_sel & (reg_index == REG_PLAY);
+      arm_write_reg          <= command_sel & (s_setup_command == CMD_ARM);
+      stop_write_reg         <= command_sel & (s_setup_command == CMD_STOP);
+      play_command_write_reg <= command_sel & (s_setup_command == CMD_PLAY);
+    end
   end
 
   // Apply register writes
@@ -247,10 +270,9 @@ module sfj_csr_spy (
     end
   end
 
-  wire command_write = s_write_apply & command_write_reg;
-  wire arm_command = command_write & (command == CMD_ARM);
-  wire stop_command = command_write & (command == CMD_STOP);
-  wire play_command = command_write & (command == CMD_PLAY);
+  wire arm_command = s_write_apply & arm_write_reg;
+  wire stop_command = s_write_apply & stop_write_reg;
+  wire play_command = s_write_apply & play_command_write_reg;
 
   // Follow the crossings that the TTC issues
   wire tok_first = s_tok[`SFJ_TOK_VALID] & s_tok[`SFJ_TOK_FIRST];
@@ -265,9 +287,11 @@ module sfj_csr_spy (
   wire xnum_trigger = xnum_en & (tok_xnum == trig_xnum);
 
   // Accept a crossing into the ring
-  wire accept = tok_rec & ~stop_command &
-                ((armed & (~err_trigger | (trig_count != {SLOT_W{1'b0}}))) |
-                 (triggered & (left_reg != {SLOT_W{1'b0}})));
+  // The lane flags come late in the clock, so they enter the last term only.
+  wire accept_open = tok_rec & ~stop_command &
+                     ((armed & (trig_count != {SLOT_W{1'b0}})) |
+                      (triggered & (left_reg != {SLOT_W{1'b0}})));
+  wire accept = accept_open | (tok_rec & ~stop_command & armed & ~err_trigger);
 
   // Step the ring state
   always @* begin
@@ -309,7 +333,9 @@ module sfj_csr_spy (
 
   // Capture input beats of accepted crossings
   wire in_write = s_spy_in_valid & (accept | (in_active_reg & (s_spy_in_beat != {BEAT_W{1'b0}})));
-  wire [SLOT_W-1:0] in_write_slot = accept ? next_slot_reg : in_slot_reg;
+  // Beat 0 is written only by the accepting first token, later beats only
+  // by the open slot, so the beat picks the slot without the acceptance.
+  wire [SLOT_W-1:0] in_write_slot = (s_spy_in_beat == {BEAT_W{1'b0}}) ? next_slot_reg : in_slot_reg;
   wire [ROW_W-1:0] in_write_row = slot_row(in_write_slot) + {3'd0, s_spy_in_beat};
   wire in_done = in_active_reg & s_spy_in_valid & (s_spy_in_beat == LAST_BEAT);
 
@@ -464,6 +490,7 @@ module sfj_csr_spy (
       .s_out_data  (s_spy_out_data),
       .s_play_read (play_read),
       .s_play_row  (play_row_next),
+      .s_capturing (capturing),
       .s_mem_start (s_mem_start),
       .s_mem_out   (out_mem_page),
       .s_mem_row   (mem_row),
@@ -478,6 +505,8 @@ module sfj_csr_spy (
       .m_play_busy (play_busy)
   );
 
+  assign m_rdata    = read_word_reg;
+  assign m_busy     = spy_busy;
   assign m_spy_rec  = rec_reg;
   assign m_spy_slot = next_slot_reg;
 

@@ -12,6 +12,7 @@ module sfj_csr_spy_mem (
     input  wire [ `SFJ_OUT_W-1:0] s_out_data,
     input  wire                   s_play_read,
     input  wire [            6:0] s_play_row,
+    input  wire                   s_capturing,
     input  wire                   s_mem_start,
     input  wire                   s_mem_out,
     input  wire [            6:0] s_mem_row,
@@ -88,13 +89,19 @@ module sfj_csr_spy_mem (
   reg                     mem_out_reg;
   integer                 word;
   always @(posedge clk) begin
-    for (word = 0; word < IN_WORDS; word = word + 1) begin
-      in_word_sel_reg[word] <= s_mem_word == word[5:0];
+    if (!rst_n) begin
+      in_word_sel_reg  <= {IN_WORDS{1'b0}};
+      out_word_sel_reg <= {OUT_WORDS{1'b0}};
+      mem_out_reg      <= 1'b0;
+    end else begin
+      for (word = 0; word < IN_WORDS; word = word + 1) begin
+        in_word_sel_reg[word] <= s_mem_word == word[5:0];
+      end
+      for (word = 0; word < OUT_WORDS; word = word + 1) begin
+        out_word_sel_reg[word] <= s_mem_word[2:0] == word[2:0];
+      end
+      mem_out_reg <= s_mem_out;
     end
-    for (word = 0; word < OUT_WORDS; word = word + 1) begin
-      out_word_sel_reg[word] <= s_mem_word[2:0] == word[2:0];
-    end
-    mem_out_reg <= s_mem_out;
   end
 
   // Select the addressed word
@@ -132,28 +139,38 @@ module sfj_csr_spy_mem (
     end
   end
 
-  wire write_back = mem_data & s_write;
+  // Keep the direction of the access
+  reg mem_write_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mem_write_reg <= 1'b0;
+    end else if (s_mem_start) begin
+      mem_write_reg <= s_write;
+    end
+  end
+
+  wire write_back = mem_data & mem_write_reg;
 
   // Drive the input spy port
   // Capture, playback and APB access never meet, because APB access is
   // refused while the spy records or plays. Address and data therefore take
-  // no priority chain through the APB decode.
+  // no priority chain through the APB decode. The capture address is taken
+  // whenever the ring records and the capture data whenever there is no
+  // write-back, so neither select waits for the capture decision.
   always @* begin
     in_ce_next = s_in_write | s_play_read | (s_mem_start & ~s_mem_out) | (write_back & ~mem_out_reg);
     in_we_next = s_in_write | (write_back & ~mem_out_reg);
-    if (s_in_write) begin
-      in_addr_next = s_in_row;
-    end else if (s_play_read) begin
+    if (s_play_read) begin
       in_addr_next = s_play_row;
+    end else if (s_capturing) begin
+      in_addr_next = s_in_row;
     end else begin
       in_addr_next = s_mem_row;
     end
-    if (s_in_write) begin
-      in_wdata_next = s_in_data;
-    end else if (write_back) begin
+    if (write_back) begin
       in_wdata_next = in_merged;
     end else begin
-      in_wdata_next = in_wdata_reg;
+      in_wdata_next = s_in_data;
     end
   end
 
@@ -161,7 +178,7 @@ module sfj_csr_spy_mem (
   always @* begin
     out_ce_next = s_out_write | (s_mem_start & s_mem_out) | (write_back & mem_out_reg);
     out_we_next = s_out_write | (write_back & mem_out_reg);
-    if (s_out_write) begin
+    if (s_capturing) begin
       out_addr_next = s_out_row;
     end else begin
       out_addr_next = s_mem_row;
