@@ -484,6 +484,7 @@ Proof                    Unit                  Kind             Depth    Run tim
 ``sort_bitonic_level``   ``sfj_sort_bitonic``  k-induction      2        3-5 s
 ``ttc``                  ``sfj_ttc``           PDR, unbounded   none     765 s
 ``rx_lane``              ``sfj_rx``            Bounded          40       283 s
+``sort_merge``           ``sfj_sort_merge``    k-induction      14       57-169 s
 ======================== ===================== ================ ======== ===========
 
 The run times come from one run of ``dv/formal/run_formal.py`` with every
@@ -541,23 +542,55 @@ entered no frame, and the flags must report a missing header or a mismatch
 as the specification states. Depth 40 covers a lock, the data of the first
 crossings and their flags.
 
+``sort_merge`` proves the running merge at a reduced size, through its
+ports: a list of 4 instead of 12 (``sfj_defs_small.vh`` redefines
+``SFJ_LIST``), a 2-bit ET, size 0 only with the other sizes held at zero.
+The bitonic sorter is replaced by a stand-in (``sort_bitonic_stub.sv``)
+that passes its input through with the sorter's latency, and the harness
+feeds groups that are already sorted with empty jets zero, so the sorter
+itself is assumed here. 11 clocks after each group the list must equal the
+best 4 of every jet fed since the last group 0 after a reset, the older
+entry winning ties, sorted and with empty entries zero. With a list of 8
+the proof also passed, in 262 s, and with a list of 12 the first merge into
+a held list did not finish within 2.5 minutes, so neither runs in
+``make formal``.
+
 Proofs that do not close
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Two harnesses are kept for the sort unit and are not run by
-``make formal``, because the solver decides neither:
+``sort_bitonic`` checks the whole sorter against a rank model and is not
+run by ``make formal``, because it did not finish within 15 minutes with a
+1-bit ET. That the four entries dropped by the sorter are never among the
+best 12 is therefore checked only in simulation, by the merge twin below.
 
-* ``sort_merge`` checks that after every group ``sfj_sort_merge`` holds the
-  best 12 of its list and the sorted group, held entries first on equal
-  keys, sorted and with empty entries zero. The bitonic sorter is replaced
-  by a stand-in (``sort_bitonic_stub.sv``) that delivers any group sorted on
-  valid and ET. The first merge into a held list did not finish within 10
-  minutes, with a 14-bit or a 1-bit ET.
-* ``sort_bitonic`` checks the whole sorter against a rank model. It did not
-  finish within 15 minutes with a 1-bit ET.
+Concurrent twins
+~~~~~~~~~~~~~~~~
 
-The order of the running list is still checked in simulation by
-``a_list_sorted`` in the sort unit's bound checker.
+Every proved property is written a second time as concurrent SVA, in
+``rtl/chk/sfj_ttc_proof_chk.sv``, ``sfj_rx_proof_chk.sv`` and
+``sfj_sort_proof_chk.sv``. They are bound to the unit ports, listed in
+``rtl/sfj_chk.f`` and in the unit benches of rx and sort, and so run in
+every top-level and unit test in both simulators. Each twin holds the same
+model as its proof at full size, with these differences:
+
+* the ttc twin takes ``ORBIT_LEN`` in the clock after each orbit start,
+  because the register block can change it at any time;
+* the rx twin checks all 28 lanes and pauses for 24 clocks after any clock
+  with playback data, because the proof has playback off;
+* the compactor twin checks all 64 positions of all three sizes;
+* the bitonic level twin is bound to every level with its parameters, has
+  no reset and checks only clocks whose input is known;
+* the merge twin models the list of 12 from the raw 16-slot groups at the
+  port, so it also covers the sorter in front of the merge.
+
+``dv/formal/twin_bugs.tsv`` lists deliberate test bugs for the twins, each
+applied to a copy of the RTL with a test that must fail on the twin's
+assertion in the four-state simulator. They are not run in CI. You run
+them with the simulator variables of ``tools/tools.mk`` set:
+
+.. code-block:: sh
+
+   python3 dv/formal/run_twin_bugs.py --out build/twin_bugs
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
@@ -581,6 +614,8 @@ Bug                      Change in the copy                           Proof that
                          47-clock busy window
 ``rx_xnum_low_byte``     ``sfj_rx_lane`` compares only bits 7:0 of    ``rx_lane``                    43 s
                          the crossing number
+``merge_tie_incoming``   The incoming entry wins a tie in             ``sort_merge``                 under 60 s
+                         ``sfj_sort_merge``
 ======================== ============================================ ============================== ========
 
 Running the proofs
@@ -806,13 +841,17 @@ Mutant   Line                          Behaviour that the fault changes         
 ``m027`` changes ``frame_tok_reg`` only in clocks where ``m_out_valid`` is
 low. The register drives only the record and slot inputs of the spy
 capture, and the capture writes only while ``m_out_valid`` is high, so no
-output can change. It is waived on that reason until the sequential proof
-``dv/mutants/eqy/m027.sby`` closes. The proof reads ``sfj_top`` with every
-unit other than ``sfj_tx`` and ``sfj_csr`` as a black box, starts both
-copies from the same all-zero state and proves by induction to depth 20
-that every signal outside the spy record and slot path stays equal. A run
-of the proof found no difference in the first 11 clocks from that state and
-was stopped after 12 minutes, before the induction closed. You run it with:
+output can change. The row stays waived on that reason. Its sequential
+proof ``dv/mutants/eqy/m027.ys`` now closes: it reads ``sfj_top`` twice,
+with and without the mutant, with every unit other than ``sfj_tx`` and
+``sfj_csr`` as a black box whose ports are compared, adds the frame token
+masked by ``out_valid_reg`` to both copies (``m027.probe``) and proves every
+matched net, every output of ``sfj_top`` included, equal by one step of
+induction with the Yosys ``equiv_simple`` and ``equiv_induct`` commands.
+Both copies start from the same all-zero state. A variant that is not
+equivalent is reported as not proven. The proof uses the Yosys equivalence
+commands directly rather than eqy or mcy, so the row is kept as one of the
+two permitted waivers. It took 239 s of CPU time. You run it with:
 
 .. code-block:: sh
 

@@ -10,3 +10,6 @@ rtl/chk/sfj_pu_chk.sv
 rtl/chk/sfj_cal_chk.sv
 rtl/chk/sfj_tx_chk.sv
 rtl/chk/sfj_csr_chk.sv
+rtl/chk/sfj_ttc_proof_chk.sv
+rtl/chk/sfj_rx_proof_chk.sv
+rtl/chk/sfj_sort_proof_chk.sv

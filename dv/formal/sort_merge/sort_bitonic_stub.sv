@@ -9,31 +9,18 @@ module sfj_sort_bitonic (
 
   localparam int LIST = `SFJ_LIST;
   localparam int JET_W = `SFJ_JET_W;
+  localparam int LAG = `SFJ_LAT_BITONIC;
 
-  // Pass the first twelve slots through the sorter depth
-  // The output is any group that the sorter can deliver. It is sorted on
-  // valid and ET, best first, and empty jets are zero, as the sorter proof
-  // shows for the real unit.
-  logic [LIST*JET_W-1:0] jet_line[`SFJ_LAT_BITONIC];
+  // Pass the first slots through the sorter depth
+  // The harness feeds a group that is already sorted, as the sorter
+  // delivers it.
+  logic [LIST*JET_W-1:0] jet_line[LAG];
 
   always_ff @(posedge clk) begin
     jet_line[0] <= s_jet[0+:LIST*JET_W];
-    for (int i = 1; i < `SFJ_LAT_BITONIC; i++) jet_line[i] <= jet_line[i-1];
+    for (int i = 1; i < LAG; i++) jet_line[i] <= jet_line[i-1];
   end
 
-  assign m_jet = jet_line[`SFJ_LAT_BITONIC-1];
-
-  always_comb begin
-    for (int p = 0; p < LIST; p++) begin
-      logic [JET_W-1:0] jet;
-      logic [JET_W-1:0] ahead;
-      jet = m_jet[p*JET_W+:JET_W];
-      if (!jet[`SFJ_JET_VALID]) assume (jet == '0);
-      if (p > 0) begin
-        ahead = m_jet[(p-1)*JET_W+:JET_W];
-        assume ({ahead[`SFJ_JET_VALID], ahead[`SFJ_JET_ETF]} >= {jet[`SFJ_JET_VALID], jet[`SFJ_JET_ETF]});
-      end
-    end
-  end
+  assign m_jet = jet_line[LAG-1];
 
 endmodule

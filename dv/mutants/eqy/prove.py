@@ -4,9 +4,10 @@
 Usage: prove.py ID [--table FILE] [--out DIR]
 
 Copies the RTL twice into OUT/ID, applies mutant ID of the table to the
-second copy and runs SymbiYosys on dv/mutants/eqy/ID.sby there. Modules
-that the proof script does not read become black boxes. Exits 0 only when
-the proof passes.
+second copy and runs the proof there: Yosys on dv/mutants/eqy/ID.ys where
+it exists, or else SymbiYosys on dv/mutants/eqy/ID.sby. Modules that the
+proof script does not read become black boxes. Exits 0 only when the proof
+passes.
 """
 
 import argparse
@@ -76,6 +77,29 @@ def mutate(path, row):
     print(f"prove: {row['id']} applied to {row['file']}:{number}", flush=True)
 
 
+def add_probes(work, mutant):
+    """Add the same observation nets to both copies.
+
+    Each line of ID.probe names a file and a declaration, which goes in
+    before that file's last endmodule. The nets are kept, so that the
+    equivalence matching compares them.
+    """
+    probe = os.path.join(HERE, f"{mutant}.probe")
+    if not os.path.exists(probe):
+        return
+    with open(probe) as handle:
+        rows = [line.rstrip("\n").split("\t") for line in handle if line.strip() and not line.startswith("#")]
+    for side in ("gold", "gate"):
+        for name, text in rows:
+            path = os.path.join(work, side, name)
+            with open(path) as handle:
+                source = handle.read()
+            end = source.rindex("endmodule")
+            with open(path, "w") as handle:
+                handle.write(source[:end] + text + "\n\n" + source[end:])
+    print(f"prove: {len(rows)} probe nets added to both copies", flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("mutant")
@@ -83,9 +107,11 @@ def main():
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "mutants", "eqy"))
     args = parser.parse_args()
 
-    config = os.path.join(HERE, f"{args.mutant}.sby")
+    config = os.path.join(HERE, f"{args.mutant}.ys")
     if not os.path.exists(config):
-        sys.exit(f"prove: {config} is missing")
+        config = os.path.join(HERE, f"{args.mutant}.sby")
+    if not os.path.exists(config):
+        sys.exit(f"prove: neither {args.mutant}.ys nor {args.mutant}.sby is in {HERE}")
     row = find_row(args.table, args.mutant)
     with open(config) as handle:
         script = handle.read()
@@ -98,16 +124,27 @@ def main():
     for side in ("gold", "gate"):
         copy_design(os.path.join(work, side), read_files)
     mutate(os.path.join(work, "gate", os.path.basename(row["file"])), row)
+    add_probes(work, args.mutant)
     for extra in glob.glob(os.path.join(HERE, f"{args.mutant}.*")):
         shutil.copy(extra, work)
 
     # Prove
-    print(f"prove: running SymbiYosys in {work}", flush=True)
-    log = os.path.join(work, "sby.log")
-    with open(log, "w") as handle:
-        subprocess.run(["sby", "-f", f"{args.mutant}.sby"], cwd=work, stdout=handle, stderr=subprocess.STDOUT)
-    status_file = os.path.join(work, args.mutant, "status")
-    status = open(status_file).read().split()[0] if os.path.exists(status_file) else "ERROR"
+    # The Yosys script ends in equiv_status -assert, so it exits 0 only when
+    # every matched net is proven equal.
+    if config.endswith(".ys"):
+        print(f"prove: running Yosys in {work}", flush=True)
+        log = os.path.join(work, "yosys.log")
+        result = subprocess.run(["yosys", "-q", "-l", log, f"{args.mutant}.ys"], cwd=work,
+                                stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
+        status = "PASS" if result.returncode == 0 else "NOT PROVEN"
+    else:
+        print(f"prove: running SymbiYosys in {work}", flush=True)
+        log = os.path.join(work, "sby.log")
+        with open(log, "w") as handle:
+            subprocess.run(["sby", "-f", f"{args.mutant}.sby"], cwd=work, stdout=handle,
+                           stderr=subprocess.STDOUT)
+        status_file = os.path.join(work, args.mutant, "status")
+        status = open(status_file).read().split()[0] if os.path.exists(status_file) else "ERROR"
     print(f"prove: {args.mutant} {status}, log {log}", flush=True)
     return 0 if status == "PASS" else 1
 

@@ -1,0 +1,334 @@
+// Sort unit proof properties
+`include "sfj_defs.vh"
+
+module sfj_sort_compact_proof_chk (
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic [                           `SFJ_TOK_W-1:0] s_tok,
+    input logic [           `SFJ_SIZES*`SFJ_GROUP_CORE-1:0] s_cand,
+    input logic [`SFJ_SIZES*`SFJ_GROUP_CORE*`SFJ_SUM_W-1:0] s_sum,
+    input logic [           `SFJ_SIZES*`SFJ_GROUP_CORE-1:0] s_hsat,
+    input logic [           `SFJ_SIZES*`SFJ_GROUP_CORE-1:0] s_hbad,
+    input logic [      `SFJ_SIZES*`SFJ_SLOTS*`SFJ_CS_W-1:0] m_slot
+);
+
+  // Hold off checks in the last clock of a reset
+  // disable iff reads rst_n after the clock edge, so an attempt that starts
+  // in the last reset clock would see state that the reset has just cleared.
+  logic rst_n_past;
+  always_ff @(posedge clk) rst_n_past <= rst_n;
+
+  localparam int SIZES = `SFJ_SIZES;
+  localparam int CORE = `SFJ_GROUP_CORE;
+  localparam int CORE_COLS = `SFJ_CORE_COLS;
+  localparam int SLOTS = `SFJ_SLOTS;
+  localparam int CS_W = `SFJ_CS_W;
+  localparam int SUM_W = `SFJ_SUM_W;
+
+  // Delay the inputs by the unit latency
+  logic [SIZES*CORE-1:0] cand_q;
+  logic [SIZES*CORE-1:0] cand_qq;
+  logic [SIZES*CORE*SUM_W-1:0] sum_q;
+  logic [SIZES*CORE*SUM_W-1:0] sum_qq;
+  logic [SIZES*CORE-1:0] hsat_q;
+  logic [SIZES*CORE-1:0] hsat_qq;
+  logic [SIZES*CORE-1:0] hbad_q;
+  logic [SIZES*CORE-1:0] hbad_qq;
+  logic [3:0] group_q;
+  logic [3:0] group_qq;
+  logic [1:0] warm;
+
+  always_ff @(posedge clk) begin
+    cand_q   <= rst_n ? s_cand : '0;
+    cand_qq  <= cand_q;
+    sum_q    <= s_sum;
+    sum_qq   <= sum_q;
+    hsat_q   <= s_hsat;
+    hsat_qq  <= hsat_q;
+    hbad_q   <= s_hbad;
+    hbad_qq  <= hbad_q;
+    group_q  <= s_tok[`SFJ_TOK_GROUP];
+    group_qq <= group_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) warm <= 2'd0;
+    else if (warm != 2'd2) warm <= warm + 2'd1;
+  end
+
+  // Build the expected record of a position
+  function automatic logic [CS_W-1:0] expected_record(input int size, input int position);
+    logic [CS_W-1:0] record;
+    record = '0;
+    record[`SFJ_CS_VALID] = 1'b1;
+    record[`SFJ_CS_SAT] = hsat_qq[size*CORE+position];
+    record[`SFJ_CS_BAD] = hbad_qq[size*CORE+position];
+    record[`SFJ_CS_COL] = 5'(`SFJ_CORE_FIRST + position % CORE_COLS);
+    record[`SFJ_CS_ROW] = 6'(group_qq * 4 + position / CORE_COLS);
+    record[`SFJ_CS_SUM] = sum_qq[(size*CORE+position)*SUM_W+:SUM_W];
+    return record;
+  endfunction
+
+  // Check every size
+  // Valid slots come first, in strictly increasing raster order, and each
+  // holds the record of a candidate position. Every candidate is in some
+  // slot and empty slots are zero.
+  for (genvar s = 0; s < SIZES; s++) begin : g_size
+    wire [CORE-1:0] cand = cand_qq[s*CORE+:CORE];
+    wire [SLOTS*CS_W-1:0] slot = m_slot[s*SLOTS*CS_W+:SLOTS*CS_W];
+    logic [SLOTS*6-1:0] slot_position;
+
+    for (genvar k = 0; k < SLOTS; k++) begin : g_slot
+      wire [CS_W-1:0] record = slot[k*CS_W+:CS_W];
+      wire [5:0] row = record[`SFJ_CS_ROW];
+      wire [4:0] col = record[`SFJ_CS_COL];
+      wire [4:0] core_col = col - 5'(`SFJ_CORE_FIRST);
+      wire [5:0] position = {row[1:0], core_col[3:0]};
+      wire in_group = (row[5:2] == group_qq) && (col >= 5'(`SFJ_CORE_FIRST)) &&
+          (col <= 5'(`SFJ_CORE_LAST));
+      wire [CS_W-1:0] expected = expected_record(s, int'(position));
+      assign slot_position[k*6+:6] = position;
+
+      a_proof_record :
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+          (warm == 2'd2) && record[`SFJ_CS_VALID] |->
+          in_group && cand[position] && (record == expected));
+
+      a_proof_empty_zero :
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+          (warm == 2'd2) && !record[`SFJ_CS_VALID] |-> (record == '0));
+
+      if (k > 0) begin : g_order
+        wire [CS_W-1:0] previous = slot[(k-1)*CS_W+:CS_W];
+
+        a_proof_raster_order :
+        assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+            (warm == 2'd2) && record[`SFJ_CS_VALID] |->
+            previous[`SFJ_CS_VALID] && (slot_position[(k-1)*6+:6] < position));
+      end
+    end
+
+    for (genvar p = 0; p < CORE; p++) begin : g_position
+      logic found;
+
+      always_comb begin
+        found = 1'b0;
+        for (int k = 0; k < SLOTS; k++) begin
+          found |= slot[k*CS_W+`SFJ_CS_VALID] && (slot_position[k*6+:6] == 6'(p));
+        end
+      end
+
+      a_proof_found :
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) (warm == 2'd2) && cand[p] |-> found);
+    end
+  end
+
+endmodule
+
+module sfj_sort_bitonic_level_proof_chk #(
+    parameter int BLOCK       = 2,
+    parameter int DISTANCE    = 1,
+    parameter int IN_COUNT    = 16,
+    parameter int OUT_COUNT   = 16,
+    parameter int KEEP_SLOT   = 1,
+    parameter int CLEAR_EMPTY = 0
+) (
+    input logic                                                        clk,
+    input logic [           IN_COUNT*(`SFJ_JET_W+`SFJ_SLOT_IDX_W)-1:0] s_entry,
+    input logic [OUT_COUNT*(`SFJ_JET_W+KEEP_SLOT*`SFJ_SLOT_IDX_W)-1:0] m_entry
+);
+
+  localparam int JET_W = `SFJ_JET_W;
+  localparam int SLOT_W = `SFJ_SLOT_IDX_W;
+  localparam int ENTRY_W = JET_W + SLOT_W;
+  localparam int OUT_W = JET_W + KEEP_SLOT * SLOT_W;
+
+  // Order two entries on valid, ET and slot index
+  function automatic logic beats(input logic [ENTRY_W-1:0] first, input logic [ENTRY_W-1:0] second);
+    logic [JET_W-1:0] first_jet;
+    logic [JET_W-1:0] second_jet;
+    first_jet  = first[SLOT_W+:JET_W];
+    second_jet = second[SLOT_W+:JET_W];
+    return {first_jet[`SFJ_JET_VALID], first_jet[`SFJ_JET_ETF], first[SLOT_W-1:0]} >=
+        {second_jet[`SFJ_JET_VALID], second_jet[`SFJ_JET_ETF], second[SLOT_W-1:0]};
+  endfunction
+
+  function automatic logic [OUT_W-1:0] leave(input logic [ENTRY_W-1:0] entry);
+    logic [JET_W-1:0] jet;
+    jet = entry[SLOT_W+:JET_W];
+    if ((CLEAR_EMPTY != 0) && !jet[`SFJ_JET_VALID]) jet = '0;
+    return (KEEP_SLOT != 0) ? OUT_W'({jet, entry[SLOT_W-1:0]}) : OUT_W'(jet);
+  endfunction
+
+  // Build the expected level output
+  // Each pair is put in the order of its block, the better entry first in a
+  // descending block, and outputs past OUT_COUNT are dropped.
+  logic [OUT_COUNT*OUT_W-1:0] expected;
+
+  always_comb begin
+    expected = '0;
+    for (int i = 0; i < IN_COUNT; i++) begin
+      int partner;
+      logic [ENTRY_W-1:0] low;
+      logic [ENTRY_W-1:0] high;
+      logic descending;
+      partner = i ^ DISTANCE;
+      if (i < partner) begin
+        low = s_entry[i*ENTRY_W+:ENTRY_W];
+        high = s_entry[partner*ENTRY_W+:ENTRY_W];
+        descending = (i & BLOCK) == 0;
+        if (beats(low, high) != descending) begin
+          low  = s_entry[partner*ENTRY_W+:ENTRY_W];
+          high = s_entry[i*ENTRY_W+:ENTRY_W];
+        end
+        if (i < OUT_COUNT) expected[i*OUT_W+:OUT_W] = leave(low);
+        if (partner < OUT_COUNT) expected[partner*OUT_W+:OUT_W] = leave(high);
+      end
+    end
+  end
+
+  // Compare each output with the previous input
+  // The level has no reset. A four-state input with unknown bits gives an
+  // unknown output, so only known inputs are checked.
+  a_proof_level :
+  assert property (@(posedge clk) !$isunknown(s_entry) |=> (m_entry == $past(expected)));
+
+endmodule
+
+module sfj_sort_merge_proof_chk (
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic [                      `SFJ_TOK_W-1:0] s_tok,
+    input logic [`SFJ_SIZES*`SFJ_SLOTS*`SFJ_JET_W-1:0] s_jet,
+    input logic [ `SFJ_SIZES*`SFJ_LIST*`SFJ_JET_W-1:0] m_list
+);
+
+  // Hold off checks in the last clock of a reset
+  logic rst_n_past;
+  always_ff @(posedge clk) rst_n_past <= rst_n;
+
+  localparam int SIZES = `SFJ_SIZES;
+  localparam int SLOTS = `SFJ_SLOTS;
+  localparam int LIST = `SFJ_LIST;
+  localparam int JET_W = `SFJ_JET_W;
+  localparam int KEY_W = 1 + `SFJ_JET_ET_W;
+  localparam int LAG = `SFJ_LAT_BITONIC + `SFJ_LAT_MERGE;
+  localparam int ENTRIES = LIST + SLOTS;
+  localparam int RANK_W = 5;
+
+  wire gvalid = s_tok[`SFJ_TOK_GVALID];
+  wire restart = s_tok[`SFJ_TOK_GROUP] == 4'd0;
+
+  function automatic logic [KEY_W-1:0] key_of(input logic [JET_W-1:0] jet);
+    return {jet[`SFJ_JET_VALID], jet[`SFJ_JET_ETF]};
+  endfunction
+
+  // Take the best of the held list and the raw group
+  // Held entries come first and the group follows in slot order, so the
+  // older entry wins a tie. Empty jets become zero.
+  function automatic logic [LIST*JET_W-1:0] best_of(input logic [LIST*JET_W-1:0] held,
+                                                    input logic [SLOTS*JET_W-1:0] group);
+    logic [ENTRIES*JET_W-1:0] entry;
+    logic [JET_W-1:0] jet;
+    logic [RANK_W-1:0] rank;
+    best_of = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      jet = (i < LIST) ? held[i*JET_W+:JET_W] : group[(i-LIST)*JET_W+:JET_W];
+      entry[i*JET_W+:JET_W] = jet[`SFJ_JET_VALID] ? jet : '0;
+    end
+    for (int i = 0; i < ENTRIES; i++) begin
+      rank = '0;
+      for (int j = 0; j < ENTRIES; j++) begin
+        if ((j < i) && (key_of(entry[j*JET_W+:JET_W]) >= key_of(entry[i*JET_W+:JET_W]))) rank++;
+        if ((j > i) && (key_of(entry[j*JET_W+:JET_W]) > key_of(entry[i*JET_W+:JET_W]))) rank++;
+      end
+      if (rank < RANK_W'(LIST)) best_of[rank*JET_W+:JET_W] = entry[i*JET_W+:JET_W];
+    end
+  endfunction
+
+  // Follow each list from the first group 0 after a reset
+  // The model runs at the ports and is delayed by the unit latency.
+  logic [LAG-1:0] ready_line;
+  logic model_ready;
+  wire ready_now = model_ready || (gvalid && restart);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      model_ready <= 1'b0;
+      ready_line  <= '0;
+    end else begin
+      model_ready <= ready_now;
+      ready_line  <= {ready_line[LAG-2:0], ready_now};
+    end
+  end
+
+  for (genvar s = 0; s < SIZES; s++) begin : g_size
+    logic [LIST*JET_W-1:0] model_list;
+    logic [LIST*JET_W-1:0] list_line[LAG];
+    wire [LIST*JET_W-1:0] group_best = best_of(
+        restart ? '0 : model_list, s_jet[s*SLOTS*JET_W+:SLOTS*JET_W]
+    );
+    wire [LIST*JET_W-1:0] list_now = (rst_n && gvalid) ? group_best : model_list;
+    wire [LIST*JET_W-1:0] list = m_list[s*LIST*JET_W+:LIST*JET_W];
+
+    always_ff @(posedge clk) begin
+      model_list   <= list_now;
+      list_line[0] <= list_now;
+      for (int i = 1; i < LAG; i++) list_line[i] <= list_line[i-1];
+    end
+
+    a_proof_list :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+        ready_line[LAG-1] |-> (list == list_line[LAG-1]));
+
+    for (genvar p = 0; p < LIST; p++) begin : g_order
+      wire [JET_W-1:0] jet = list[p*JET_W+:JET_W];
+
+      a_proof_empty_zero :
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+          ready_line[LAG-1] |-> jet[`SFJ_JET_VALID] || (jet == '0));
+
+      if (p > 0) begin : g_next
+        a_proof_sorted :
+        assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) ready_line[LAG-1] |-> (key_of(
+            list[(p-1)*JET_W+:JET_W]
+        ) >= key_of(
+            jet
+        )));
+      end
+    end
+  end
+
+endmodule
+
+bind sfj_sort_compact sfj_sort_compact_proof_chk u_sfj_sort_compact_proof_chk (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .s_tok (s_tok),
+    .s_cand(s_cand),
+    .s_sum (s_sum),
+    .s_hsat(s_hsat),
+    .s_hbad(s_hbad),
+    .m_slot(m_slot)
+);
+
+bind sfj_sort_bitonic_level sfj_sort_bitonic_level_proof_chk #(
+    .BLOCK      (BLOCK),
+    .DISTANCE   (DISTANCE),
+    .IN_COUNT   (IN_COUNT),
+    .OUT_COUNT  (OUT_COUNT),
+    .KEEP_SLOT  (KEEP_SLOT),
+    .CLEAR_EMPTY(CLEAR_EMPTY)
+) u_sfj_sort_bitonic_level_proof_chk (
+    .clk    (clk),
+    .s_entry(s_entry),
+    .m_entry(m_entry)
+);
+
+bind sfj_sort_merge sfj_sort_merge_proof_chk u_sfj_sort_merge_proof_chk (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .s_tok (s_tok),
+    .s_jet (s_jet),
+    .m_list(m_list)
+);
