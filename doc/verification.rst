@@ -842,16 +842,17 @@ Mutant   Line                          Behaviour that the fault changes         
 low. The register drives only the record and slot inputs of the spy
 capture, and the capture writes only while ``m_out_valid`` is high, so no
 output can change. The row stays waived on that reason. Its sequential
-proof ``dv/mutants/eqy/m027.ys`` now closes: it reads ``sfj_top`` twice,
-with and without the mutant, with every unit other than ``sfj_tx`` and
-``sfj_csr`` as a black box whose ports are compared, adds the frame token
-masked by ``out_valid_reg`` to both copies (``m027.probe``) and proves every
-matched net, every output of ``sfj_top`` included, equal by one step of
-induction with the Yosys ``equiv_simple`` and ``equiv_induct`` commands.
-Both copies start from the same all-zero state. A variant that is not
-equivalent is reported as not proven. The proof uses the Yosys equivalence
-commands directly rather than eqy or mcy, so the row is kept as one of the
-two permitted waivers. It took 239 s of CPU time. You run it with:
+proof ``dv/mutants/eqy/m027.ys`` reads ``sfj_top`` twice, with and without
+the mutant, with every unit other than ``sfj_tx`` and ``sfj_csr`` as a black
+box whose ports are compared, adds the frame token masked by
+``out_valid_reg`` to both copies (``m027.probe``) and proves the matched
+nets equal by one step of induction with the Yosys ``equiv_simple`` and
+``equiv_induct`` commands, from the same all-zero state. On the register
+block as it stands, 156,208 of the 156,211 matched nets are proved. The
+other three are bits 2, 4 and 6 of the output spy memory address, which the
+ring state selects in every clock but which the memory uses only while it
+is enabled, so the proof does not close and the row is one of the two
+permitted waivers. It takes about 4 minutes of CPU time. You run it with:
 
 .. code-block:: sh
 
