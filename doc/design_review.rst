@@ -69,9 +69,11 @@ names the test or run that covers the case. Tests are those of
        merge loop at 26 bits is marginal.
      - high
      - The in-group key is {valid, ET, inverted slot} (19 bits), the merge
-       compares {valid, ET} (15 bits) and the older entry wins ties. One
-       bitonic level per clock. The latency was recomputed, with beat 0 at
-       37 clocks after the nominal trailer.
+       compares {valid, ET} (15 bits) and the older entry wins ties. Every
+       bitonic level has a clock of its own, except levels 2 and 3, which
+       share one because their comparisons are made beside level 1 and
+       synthesis shows the move fits. The latency was recomputed, with beat
+       0 at 37 clocks after the nominal trailer.
      - ``make synth`` (the sort unit at 480 MHz at the slow corner),
        ``full_occupancy``, ``unit_sort``
    * - A 5x5 window with sum 85 whose exact pileup is 45.000509 gives an

@@ -70,7 +70,7 @@ lmax            2        P+20+s          s-2
 sort.compact    2        P+22+s          s-2
 pu (subtract)   1        P+23+s          s-2
 cal             4        P+27+s          s-2
-sort.merge      10 + 1   P+38+s          s-2 (list after merging that group)
+sort.merge      9 + 2    P+38+s          s-2 (list after merging that group)
 tx              n/a      beat b at P+48+b
 =============== ======== =============== =====================================
 

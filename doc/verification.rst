@@ -512,7 +512,8 @@ of 8), level 8 (the level that drops the last four entries) and level 10
 (12 entries, slot index dropped). Each pair must leave in the order of its
 block on {valid, ET, inverted slot}. The proof does not show that the four
 dropped entries are never among the best 12, which depends on the levels
-before.
+before. Levels 2 and 3 share a clock in ``sfj_sort_bitonic`` itself and
+are checked in simulation only, by the merge twin and ``unit_sort``.
 
 ``ttc`` runs with ``ORBIT_LEN`` held for the run at a value from 1 to 4,
 which keeps the crossing counter small. The model runs in pin time. A
@@ -660,7 +661,7 @@ the bound checkers, the macro models and the testbench at build time by
 ``dv/coverage/coverage.vlt``. Verilator counts a line point for each block
 of statements and a branch point for each arm of an ``if``, a ``case`` or a
 conditional operator. Continuous assignments and instances carry no point,
-so ``sfj_top.v``, ``sfj_ram_sp.v`` and ``sfj_sort_bitonic.v`` have none. A
+so ``sfj_top.v`` and ``sfj_ram_sp.v`` have none. A
 point in a module with several instances is covered when any instance
 reaches it.
 

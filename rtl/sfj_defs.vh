@@ -133,8 +133,8 @@
 `define SFJ_LAT_COMPACT 2
 `define SFJ_LAT_PU 1
 `define SFJ_LAT_CAL 4
-`define SFJ_LAT_BITONIC 10
-`define SFJ_LAT_MERGE 1
+`define SFJ_LAT_BITONIC 9
+`define SFJ_LAT_MERGE 2
 
 // APB
 `define SFJ_APB_ADDR_W 16

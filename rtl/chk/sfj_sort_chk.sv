@@ -10,6 +10,12 @@ module sfj_sort_compact_chk (
     input logic [`SFJ_SIZES*`SFJ_SLOTS*`SFJ_CS_W-1:0] m_slot
 );
 
+  // Hold off checks in the last clock of a reset
+  // disable iff reads rst_n after the clock edge, so an attempt that starts
+  // in the last reset clock would see state that the reset has just cleared.
+  logic rst_n_past;
+  always_ff @(posedge clk) rst_n_past <= rst_n;
+
   localparam int SIZES = `SFJ_SIZES;
   localparam int CORE = `SFJ_GROUP_CORE;
   localparam int SLOTS = `SFJ_SLOTS;
@@ -62,34 +68,34 @@ module sfj_sort_compact_chk (
   endfunction
 
   a_token_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) (warm_reg >= LAG) |-> (m_tok == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) (warm_reg >= LAG) |-> (m_tok == $past(
       s_tok, LAG
   )));
 
   a_no_group_no_cand :
-  assert property (@(posedge clk) disable iff (!rst_n) !s_tok[`SFJ_TOK_GVALID] |-> (s_cand == '0));
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) !s_tok[`SFJ_TOK_GVALID] |-> (s_cand == '0));
 
   generate
     for (genvar s = 0; s < SIZES; s++) begin : g_size
       a_at_most_12 :
-      assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) $countones(
           s_cand[s*CORE+:CORE]
       ) <= MAX_CAND);
 
       a_slots_ordered :
-      assert property (@(posedge clk) disable iff (!rst_n) (warm_reg >= LAG) |-> slots_ordered(
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) (warm_reg >= LAG) |-> slots_ordered(
           m_slot[s*SLOTS*CS_W+:SLOTS*CS_W]
       ));
 
       a_slot_count :
-      assert property (@(posedge clk) disable iff (!rst_n) (warm_reg >= LAG) |-> (valid_slots(
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) (warm_reg >= LAG) |-> (valid_slots(
           m_slot[s*SLOTS*CS_W+:SLOTS*CS_W]
       ) == $countones(
           $past(s_cand[s*CORE+:CORE], LAG)
       )));
 
       a_slot_rows :
-      assert property (@(posedge clk) disable iff (!rst_n) m_tok[`SFJ_TOK_GVALID] |-> rows_in_group(
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_tok[`SFJ_TOK_GVALID] |-> rows_in_group(
           m_slot[s*SLOTS*CS_W+:SLOTS*CS_W], m_tok[`SFJ_TOK_GROUP]
       ));
     end
@@ -107,6 +113,10 @@ module sfj_sort_merge_chk (
     input logic [ `SFJ_SIZES*`SFJ_LIST*`SFJ_JET_W-1:0] sorted_jet,
     input logic [`SFJ_SIZES*`SFJ_LIST*2*`SFJ_LIST-1:0] select
 );
+
+  // Hold off checks in the last clock of a reset
+  logic rst_n_past;
+  always_ff @(posedge clk) rst_n_past <= rst_n;
 
   localparam int SIZES = `SFJ_SIZES;
   localparam int LIST = `SFJ_LIST;
@@ -146,26 +156,26 @@ module sfj_sort_merge_chk (
   endfunction
 
   a_token_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) (warm_reg >= LAG) |-> (m_tok == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) (warm_reg >= LAG) |-> (m_tok == $past(
       s_tok, LAG
   )));
 
   generate
     for (genvar s = 0; s < SIZES; s++) begin : g_size
       a_bitonic_sorted :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
           merge_tok[`SFJ_TOK_GVALID] |-> jets_sorted(
           sorted_jet[s*LIST*JET_W+:LIST*JET_W]
       ));
 
       a_list_sorted :
-      assert property (@(posedge clk) disable iff (!rst_n) m_tok[`SFJ_TOK_GVALID] |-> jets_sorted(
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_tok[`SFJ_TOK_GVALID] |-> jets_sorted(
           m_list[s*LIST*JET_W+:LIST*JET_W]
       ));
 
       for (genvar p = 0; p < LIST; p++) begin : g_place
         a_select_onehot :
-        assert property (@(posedge clk) disable iff (!rst_n) merge_tok[`SFJ_TOK_GVALID] |-> $onehot(
+        assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) merge_tok[`SFJ_TOK_GVALID] |-> $onehot(
             select[(s*LIST+p)*CHOICES+:CHOICES]
         ));
       end

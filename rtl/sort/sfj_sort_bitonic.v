@@ -12,10 +12,12 @@ module sfj_sort_bitonic (
   localparam integer ENTRY_W = JET_W + SLOT_W;
   localparam integer SLOTS = `SFJ_SLOTS;
   localparam integer LIST = `SFJ_LIST;
+  localparam integer ET_W = `SFJ_JET_ET_W;
+  localparam integer KEY_W = 1 + ET_W + SLOT_W;
+  localparam integer RUN = 4;
 
   wire [SLOTS*ENTRY_W-1:0] entry;
   wire [SLOTS*ENTRY_W-1:0] level_1;
-  wire [SLOTS*ENTRY_W-1:0] level_2;
   wire [SLOTS*ENTRY_W-1:0] level_3;
   wire [SLOTS*ENTRY_W-1:0] level_4;
   wire [SLOTS*ENTRY_W-1:0] level_5;
@@ -24,16 +26,22 @@ module sfj_sort_bitonic (
   wire [ LIST*ENTRY_W-1:0] level_8;
   wire [ LIST*ENTRY_W-1:0] level_9;
 
-  // Append the inverted slot index, so a lower slot wins a tie in ET
-  genvar slot;
-  generate
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_entry
-      localparam integer INVERTED = SLOTS - 1 - slot;
-      assign entry[slot*ENTRY_W+:ENTRY_W] = {s_jet[slot*JET_W+:JET_W], INVERTED[SLOT_W-1:0]};
+  // Compare two keys with one subtraction
+  // The slot index makes every key unique, so the first key wins exactly
+  // when the difference is not negative.
+  function first_wins;
+    input [KEY_W-1:0] first;
+    input [KEY_W-1:0] second;
+    reg [KEY_W:0] difference;
+    begin
+      difference = {1'b0, first} - {1'b0, second};
+      first_wins = ~difference[KEY_W];
     end
-  endgenerate
+  endfunction
 
-  // Sort runs of 2, 4 and 8
+  genvar run, member, other;
+
+  // Sort runs of 2
   sfj_sort_bitonic_level #(
       .BLOCK      (2),
       .DISTANCE   (1),
@@ -44,24 +52,118 @@ module sfj_sort_bitonic (
       .m_entry(level_1)
   );
 
-  sfj_sort_bitonic_level #(
-      .BLOCK   (4),
-      .DISTANCE(2)
-  ) u_level_2 (
-      .clk    (clk),
-      .s_entry(level_1),
-      .m_entry(level_2)
-  );
+  // Finish the runs of 4 a clock later
+  // Levels 2 and 3 share a clock. Every entry of a run is compared with the
+  // other three beside level 1, with empty jets cleared as in the later
+  // levels, and its place in the run is the number of entries that beat it.
+  // The next clock only moves the entries of level 1, so its selects come
+  // almost straight from registers.
+  reg [SLOTS*RUN-1:0] lands_reg;
+  reg [SLOTS*ENTRY_W-1:0] level_3_reg;
 
-  sfj_sort_bitonic_level #(
-      .BLOCK   (4),
-      .DISTANCE(1)
-  ) u_level_3 (
-      .clk    (clk),
-      .s_entry(level_2),
-      .m_entry(level_3)
-  );
+  generate
+    for (run = 0; run < SLOTS / RUN; run = run + 1) begin : g_run
+      localparam integer BASE = run * RUN;
+      localparam [0:0] DESCENDING = (BASE & RUN) == 0;
+      wire [RUN*KEY_W-1:0] key;
+      wire [  RUN*RUN-1:0] wins;
+      wire [  RUN*RUN-1:0] beats;
+      wire [  RUN*RUN-1:0] lands;
+      wire [  RUN*RUN-1:0] lands_after;
+      wire [      RUN-1:0] swapped;
 
+      // Append the inverted slot index, so a lower slot wins a tie in ET
+      // The run's keys clear the ET of an empty jet, as the later levels do.
+      for (member = 0; member < RUN; member = member + 1) begin : g_entry
+        localparam integer INVERTED = SLOTS - 1 - BASE - member;
+        wire [JET_W-1:0] jet = s_jet[(BASE+member)*JET_W+:JET_W];
+        wire valid = jet[`SFJ_JET_VALID];
+        assign entry[(BASE+member)*ENTRY_W+:ENTRY_W] = {jet, INVERTED[SLOT_W-1:0]};
+        assign key[member*KEY_W+:KEY_W] = {
+          valid, jet[`SFJ_JET_ETF] & {ET_W{valid}}, INVERTED[SLOT_W-1:0]
+        };
+      end
+
+      // Compare every two entries once
+      // beats[i*RUN+j] is set where entry i beats entry j.
+      for (member = 0; member < RUN; member = member + 1) begin : g_row
+        for (other = 0; other < RUN; other = other + 1) begin : g_col
+          if (member < other) begin : g_compare
+            assign wins[member*RUN+other] = first_wins(
+                key[member*KEY_W+:KEY_W], key[other*KEY_W+:KEY_W]
+            );
+            assign beats[member*RUN+other] = wins[member*RUN+other];
+          end else if (member > other) begin : g_mirror
+            assign wins[member*RUN+other]  = 1'b0;
+            assign beats[member*RUN+other] = ~wins[other*RUN+member];
+          end else begin : g_self
+            assign wins[member*RUN+other]  = 1'b0;
+            assign beats[member*RUN+other] = 1'b0;
+          end
+        end
+      end
+
+      // Place each entry by the number of entries that beat it
+      // lands[k*RUN+i] is set where entry i moves to place k of the run.
+      for (member = 0; member < RUN; member = member + 1) begin : g_place
+        reg [1:0] beaten;
+        integer index;
+
+        always @* begin
+          beaten = 2'd0;
+          for (index = 0; index < RUN; index = index + 1) begin
+            beaten = beaten + {1'b0, beats[index*RUN+member]};
+          end
+        end
+
+        for (other = 0; other < RUN; other = other + 1) begin : g_lands
+          localparam integer PLACE = DESCENDING ? other : RUN - 1 - other;
+          assign lands[other*RUN+member] = beaten == PLACE[1:0];
+        end
+      end
+
+      always @(posedge clk) begin
+        lands_reg[BASE*RUN+:RUN*RUN] <= lands;
+      end
+
+      // Follow the exchanges of level 1
+      // The low bit of the inverted slot index tells whether a place of
+      // level 1 took its partner's entry.
+      for (member = 0; member < RUN; member = member + 1) begin : g_swapped
+        localparam [0:0] OWN_BIT = (member % 2) == 0;
+        assign swapped[member] = level_1[(BASE+member)*ENTRY_W] != OWN_BIT;
+      end
+
+      for (other = 0; other < RUN; other = other + 1) begin : g_after
+        for (member = 0; member < RUN; member = member + 1) begin : g_member
+          assign lands_after[other*RUN+member] = swapped[member] ?
+              lands_reg[(BASE+other)*RUN+(member^1)] : lands_reg[(BASE+other)*RUN+member];
+        end
+      end
+
+      // Move each entry of level 1 to its place
+      for (member = 0; member < RUN; member = member + 1) begin : g_out
+        reg [ENTRY_W-1:0] entry_next;
+        integer index;
+
+        always @* begin
+          entry_next = {ENTRY_W{1'b0}};
+          for (index = 0; index < RUN; index = index + 1) begin
+            entry_next = entry_next | (level_1[(BASE+index)*ENTRY_W+:ENTRY_W] &
+                {ENTRY_W{lands_after[member*RUN+index]}});
+          end
+        end
+
+        always @(posedge clk) begin
+          level_3_reg[(BASE+member)*ENTRY_W+:ENTRY_W] <= entry_next;
+        end
+      end
+    end
+  endgenerate
+
+  assign level_3 = level_3_reg;
+
+  // Sort runs of 8
   sfj_sort_bitonic_level #(
       .BLOCK   (8),
       .DISTANCE(4)

@@ -22,10 +22,11 @@ module sfj_sort_compact (
   localparam integer SLOTS = `SFJ_SLOTS;
   localparam integer CS_W = `SFJ_CS_W;
   localparam integer COL_W = `SFJ_COL_W;
-  localparam integer RANK_W = 7;
   localparam integer LEVELS = 6;
-  localparam integer FIRST_LEVELS = 4;
-  localparam integer RUN_COUNT_W = 5;
+  localparam integer FIRST_LEVELS = LEVELS - 2;
+  localparam integer QUARTER = 1 << FIRST_LEVELS;
+  localparam integer COUNT_W = FIRST_LEVELS + 1;
+  localparam integer RANK_W = LEVELS + 1;
   localparam integer ROW_W = `SFJ_ROW_W;
   localparam integer CAND_INFO_W = SUM_W + 2;
 
@@ -48,45 +49,79 @@ module sfj_sort_compact (
     group_reg <= s_tok[`SFJ_TOK_GROUP];
   end
 
-  genvar size, level, pos;
+  // Test a sum of four counts against a target without a carry chain
+  // Two carry-save steps leave a sum and a carry word. The carry into each
+  // bit of their sum then follows from the target, so every bit checks on
+  // its own that this carry agrees with the one from the bit below.
+  function sum_is;
+    input [RANK_W-1:0] first;
+    input [RANK_W-1:0] second;
+    input [RANK_W-1:0] third;
+    input [RANK_W-1:0] fourth;
+    input [RANK_W-1:0] target;
+    reg [RANK_W-1:0] partial;
+    reg [RANK_W-1:0] partial_carry;
+    reg [RANK_W-1:0] total;
+    reg [RANK_W-1:0] total_carry;
+    reg [RANK_W-1:0] carry_in;
+    reg [RANK_W-1:0] carry_out;
+    begin
+      partial = first ^ second ^ third;
+      partial_carry = {
+        (first[RANK_W-2:0] & second[RANK_W-2:0]) |
+          (first[RANK_W-2:0] & third[RANK_W-2:0]) |
+          (second[RANK_W-2:0] & third[RANK_W-2:0]),
+        1'b0
+      };
+      total = partial ^ partial_carry ^ fourth;
+      total_carry = {
+        (partial[RANK_W-2:0] & partial_carry[RANK_W-2:0]) |
+          (partial[RANK_W-2:0] & fourth[RANK_W-2:0]) |
+          (partial_carry[RANK_W-2:0] & fourth[RANK_W-2:0]),
+        1'b0
+      };
+      carry_in = total ^ total_carry ^ target;
+      carry_out = (total & total_carry) | (total & carry_in) | (total_carry & carry_in);
+      sum_is = ~carry_in[0] & ~carry_out[RANK_W-1] &
+          (carry_out[RANK_W-2:0] == carry_in[RANK_W-1:1]);
+    end
+  endfunction
+
+  genvar size, level, pos, slot, field_bit, source;
   generate
     for (size = 0; size < SIZES; size = size + 1) begin : g_size
-      wire    [                             CORE-1:0] cand = s_cand[size*CORE+:CORE];
-      reg     [                             CORE-1:0] cand_reg;
-      reg     [                 CORE*RUN_COUNT_W-1:0] count_reg;
-      reg     [                 CORE*CAND_INFO_W-1:0] info_reg;
-      reg     [                       SLOTS*CS_W-1:0] slot_reg;
-      reg     [                       SLOTS*CS_W-1:0] slot_next;
-      integer                                         index;
-      integer                                         slot_index;
+      wire [                         CORE-1:0] cand = s_cand[size*CORE+:CORE];
+      reg  [                         CORE-1:0] cand_reg;
+      reg  [                 CORE*COUNT_W-1:0] count_reg;
+      reg  [             CORE*CAND_INFO_W-1:0] info_reg;
+      reg  [                   SLOTS*CS_W-1:0] slot_reg;
+      wire [                   SLOTS*CS_W-1:0] slot_next;
+      wire [                    CORE*CS_W-1:0] record;
 
       // Count candidates over the last 16 positions, inclusive
-      // The count is a Kogge-Stone prefix over the 64 positions, split after
-      // its fourth level to balance the two clocks. Its fan-out of two keeps
-      // the wide selection below within the second clock.
-      wire    [(FIRST_LEVELS+1)*CORE*RUN_COUNT_W-1:0] run_span;
-      for (pos = 0; pos < CORE; pos = pos + 1) begin : g_run_start
-        assign run_span[pos*RUN_COUNT_W+:RUN_COUNT_W] = {{(RUN_COUNT_W - 1) {1'b0}}, cand[pos]};
+      // These are the first four levels of a Kogge-Stone prefix over the 64
+      // positions. The last two levels are folded into the slot decode of
+      // the next clock, where each rank is a sum of four counts.
+      wire [(FIRST_LEVELS+1)*CORE*COUNT_W-1:0] span;
+      for (pos = 0; pos < CORE; pos = pos + 1) begin : g_span_start
+        assign span[pos*COUNT_W+:COUNT_W] = {{(COUNT_W - 1) {1'b0}}, cand[pos]};
       end
-      for (level = 1; level <= FIRST_LEVELS; level = level + 1) begin : g_run_level
-        for (pos = 0; pos < CORE; pos = pos + 1) begin : g_run
+      for (level = 1; level <= FIRST_LEVELS; level = level + 1) begin : g_span_level
+        for (pos = 0; pos < CORE; pos = pos + 1) begin : g_span
           localparam integer HALF = 1 << (level - 1);
-          wire [RUN_COUNT_W-1:0] own = run_span[((level-1)*CORE+pos)*RUN_COUNT_W+:RUN_COUNT_W];
+          wire [COUNT_W-1:0] own = span[((level-1)*CORE+pos)*COUNT_W+:COUNT_W];
           if (pos >= HALF) begin : g_add
-            assign run_span[(level*CORE+pos)*RUN_COUNT_W+:RUN_COUNT_W] =
-                own + run_span[((level-1)*CORE+pos-HALF)*RUN_COUNT_W+:RUN_COUNT_W];
+            assign span[(level*CORE+pos)*COUNT_W+:COUNT_W] =
+                own + span[((level-1)*CORE+pos-HALF)*COUNT_W+:COUNT_W];
           end else begin : g_first
-            assign run_span[(level*CORE+pos)*RUN_COUNT_W+:RUN_COUNT_W] = own;
+            assign span[(level*CORE+pos)*COUNT_W+:COUNT_W] = own;
           end
         end
       end
 
-      // Register the counts, candidates and records
-      localparam integer LAST = FIRST_LEVELS * CORE;
-      for (pos = 0; pos < CORE; pos = pos + 1) begin : g_count
-        always @(posedge clk) begin
-          count_reg[pos*RUN_COUNT_W+:RUN_COUNT_W] <= run_span[(LAST+pos)*RUN_COUNT_W+:RUN_COUNT_W];
-        end
+      // Register the ranks, candidates and records
+      always @(posedge clk) begin
+        count_reg <= span[FIRST_LEVELS*CORE*COUNT_W+:CORE*COUNT_W];
       end
 
       always @(posedge clk) begin
@@ -105,33 +140,7 @@ module sfj_sort_compact (
         end
       end
 
-      // Finish the prefix over 32 and 64 positions
-      // The result numbers each candidate from 1 in raster order.
-      wire [(LEVELS-FIRST_LEVELS+1)*CORE*RANK_W-1:0] span;
-      for (pos = 0; pos < CORE; pos = pos + 1) begin : g_span_start
-        assign span[pos*RANK_W+:RANK_W] = {
-          {(RANK_W - RUN_COUNT_W) {1'b0}}, count_reg[pos*RUN_COUNT_W+:RUN_COUNT_W]
-        };
-      end
-      for (level = FIRST_LEVELS + 1; level <= LEVELS; level = level + 1) begin : g_span_level
-        for (pos = 0; pos < CORE; pos = pos + 1) begin : g_span
-          localparam integer STEP = level - FIRST_LEVELS;
-          localparam integer HALF = 1 << (level - 1);
-          wire [RANK_W-1:0] own = span[((STEP-1)*CORE+pos)*RANK_W+:RANK_W];
-          if (pos >= HALF) begin : g_add
-            assign span[(STEP*CORE+pos)*RANK_W+:RANK_W] =
-                own + span[((STEP-1)*CORE+pos-HALF)*RANK_W+:RANK_W];
-          end else begin : g_first
-            assign span[(STEP*CORE+pos)*RANK_W+:RANK_W] = own;
-          end
-        end
-      end
-
-      localparam integer RANKED = (LEVELS - FIRST_LEVELS) * CORE;
-      wire [CORE*RANK_W-1:0] rank = span[RANKED*RANK_W+:CORE*RANK_W];
-
       // Build the slot record of each position
-      wire [  CORE*CS_W-1:0] record;
       for (pos = 0; pos < CORE; pos = pos + 1) begin : g_record
         localparam integer ROW_IN_GROUP = pos / CORE_COLS;
         localparam integer COL = CORE_FIRST + pos % CORE_COLS;
@@ -146,16 +155,46 @@ module sfj_sort_compact (
         };
       end
 
-      // Move the candidate of each rank into its slot
-      always @* begin
-        slot_next = {SLOTS * CS_W{1'b0}};
-        for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
-          for (index = 0; index < CORE; index = index + 1) begin
-            if (cand_reg[index] && (rank[index*RANK_W+:RANK_W] == slot_index[RANK_W-1:0] + 1'b1)) begin
-              slot_next[slot_index*CS_W+:CS_W] = slot_next[slot_index*CS_W+:CS_W] |
-                  record[index*CS_W+:CS_W];
-            end
+      // Line up the counts that make up each rank
+      // Position i adds the counts that end 16, 32 and 48 positions back.
+      wire [4*CORE*RANK_W-1:0] term;
+      for (pos = 0; pos < CORE; pos = pos + 1) begin : g_term
+        for (level = 0; level < 4; level = level + 1) begin : g_quarter
+          if (pos >= level * QUARTER) begin : g_count
+            assign term[(level*CORE+pos)*RANK_W+:RANK_W] = {
+              {(RANK_W - COUNT_W) {1'b0}}, count_reg[(pos-level*QUARTER)*COUNT_W+:COUNT_W]
+            };
+          end else begin : g_none
+            assign term[(level*CORE+pos)*RANK_W+:RANK_W] = {RANK_W{1'b0}};
           end
+        end
+      end
+
+      // Move the candidate of each rank into its slot
+      // Ranks are unique, so each slot ORs at most one record. Position i
+      // holds rank i+1 at most, so slot k looks at positions k and up.
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
+        localparam [RANK_W-1:0] RANK = slot + 1;
+        wire [CORE-1:0] hit;
+        for (pos = 0; pos < CORE; pos = pos + 1) begin : g_hit
+          if (pos >= slot) begin : g_reach
+            assign hit[pos] = cand_reg[pos] & sum_is(
+                term[pos*RANK_W+:RANK_W],
+                term[(CORE+pos)*RANK_W+:RANK_W],
+                term[(2*CORE+pos)*RANK_W+:RANK_W],
+                term[(3*CORE+pos)*RANK_W+:RANK_W],
+                RANK
+            );
+          end else begin : g_short
+            assign hit[pos] = 1'b0;
+          end
+        end
+        for (field_bit = 0; field_bit < CS_W; field_bit = field_bit + 1) begin : g_bit
+          wire [CORE-1:0] column;
+          for (source = 0; source < CORE; source = source + 1) begin : g_source
+            assign column[source] = record[source*CS_W+field_bit];
+          end
+          assign slot_next[slot*CS_W+field_bit] = |(hit & column);
         end
       end
 

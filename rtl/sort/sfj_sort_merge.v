@@ -21,7 +21,7 @@ module sfj_sort_merge (
   localparam integer CHOICES = 2 * LIST;
   localparam integer COPIES = SIZES * LIST;
 
-  reg  [  (LEVELS-1)*TOK_W-1:0] tok_pipe_reg;
+  reg  [      LEVELS*TOK_W-1:0] tok_pipe_reg;
   reg  [             TOK_W-1:0] merge_tok_reg;
   reg  [             TOK_W-1:0] out_tok_reg;
   (* keep *)reg  [            COPIES-1:0] restart_reg;
@@ -30,31 +30,34 @@ module sfj_sort_merge (
   wire [  SIZES*LIST*JET_W-1:0] sorted_jet;
   wire [SIZES*LIST*CHOICES-1:0] select;
 
-  wire [             TOK_W-1:0] tok_pipe_tail = tok_pipe_reg[(LEVELS-2)*TOK_W+:TOK_W];
+  wire [             TOK_W-1:0] restart_tok = tok_pipe_reg[(LEVELS-2)*TOK_W+:TOK_W];
+  wire [             TOK_W-1:0] compare_tok = tok_pipe_reg[(LEVELS-1)*TOK_W+:TOK_W];
 
   // Carry the token beside the sorter levels
-  // Group 0 is decoded a clock early, because it clears the whole matrix.
-  // The restart and merge decodes are kept once per size and place, because
-  // a single register cannot drive the whole matrix within the clock.
+  // A group is compared with the list in the clock after the sorter and
+  // merged in the next one. Its restart is decoded one clock before the
+  // comparison and its merge one clock before the merge. Both decodes are
+  // kept once per size and place, because a single register cannot drive
+  // the whole matrix within the clock.
   always @(posedge clk) begin
     if (!rst_n) begin
-      tok_pipe_reg  <= {(LEVELS - 1) * TOK_W{1'b0}};
+      tok_pipe_reg  <= {LEVELS * TOK_W{1'b0}};
       merge_tok_reg <= {TOK_W{1'b0}};
       out_tok_reg   <= {TOK_W{1'b0}};
       restart_reg   <= {COPIES{1'b0}};
       merge_reg     <= {COPIES{1'b0}};
     end else begin
-      tok_pipe_reg  <= {tok_pipe_reg[0+:(LEVELS-2)*TOK_W], s_tok};
-      merge_tok_reg <= tok_pipe_tail;
+      tok_pipe_reg  <= {tok_pipe_reg[0+:(LEVELS-1)*TOK_W], s_tok};
+      merge_tok_reg <= compare_tok;
       out_tok_reg   <= merge_tok_reg;
-      restart_reg   <= {COPIES{tok_pipe_tail[`SFJ_TOK_GROUP] == 4'd0}};
-      merge_reg     <= {COPIES{tok_pipe_tail[`SFJ_TOK_GVALID]}};
+      restart_reg   <= {COPIES{restart_tok[`SFJ_TOK_GROUP] == 4'd0}};
+      merge_reg     <= {COPIES{compare_tok[`SFJ_TOK_GVALID]}};
     end
   end
 
   // Compare two keys with a parallel prefix borrow
-  // The synthesis maps a plain comparison to a ripple chain, which is too
-  // slow for the loop through the list.
+  // The synthesis maps a plain comparison to a ripple chain, which leaves
+  // too little of the clock for the selection of the comparisons behind it.
   function is_below;
     input [KEY_W-1:0] first;
     input [KEY_W-1:0] second;
@@ -77,16 +80,21 @@ module sfj_sort_merge (
     end
   endfunction
 
-  genvar size, listed, incoming, place;
+  genvar size, listed, incoming, place, source;
   generate
     for (size = 0; size < SIZES; size = size + 1) begin : g_size
-      wire [LIST*JET_W-1:0] bitonic_out;
-      wire [LIST*JET_W-1:0] held;
-      wire [LIST*KEY_W-1:0] listed_key;
-      wire [LIST*KEY_W-1:0] incoming_key;
-      wire [LIST*JET_W-1:0] list_next;
-      wire [ LIST*LIST-1:0] keep;
-      reg  [LIST*JET_W-1:0] list_reg;
+      wire [   LIST*JET_W-1:0] bitonic_out;
+      wire [CHOICES*JET_W-1:0] entry;
+      wire [CHOICES*KEY_W-1:0] entry_key;
+      wire [   LIST*JET_W-1:0] next_jet;
+      wire [   LIST*KEY_W-1:0] next_key;
+      wire [ CHOICES*LIST-1:0] ahead;
+      wire [ LIST*CHOICES-1:0] choice;
+      wire [   LIST*JET_W-1:0] list_next;
+      wire [    LIST*LIST-1:0] keep_next;
+      reg  [   LIST*JET_W-1:0] group_reg;
+      reg  [    LIST*LIST-1:0] keep_reg;
+      reg  [   LIST*JET_W-1:0] list_reg;
 
       sfj_sort_bitonic u_bitonic (
           .clk  (clk),
@@ -94,49 +102,58 @@ module sfj_sort_merge (
           .m_jet(bitonic_out)
       );
 
-      // Extract the merge keys
-      for (listed = 0; listed < LIST; listed = listed + 1) begin : g_key
-        wire [JET_W-1:0] listed_jet = list_reg[listed*JET_W+:JET_W];
-        wire [JET_W-1:0] incoming_jet = bitonic_out[listed*JET_W+:JET_W];
-        assign held[listed*JET_W+:JET_W] = listed_jet;
-        assign sorted_jet[(size*LIST+listed)*JET_W+:JET_W] = incoming_jet;
-        assign listed_key[listed*KEY_W+:KEY_W] = {
-          listed_jet[`SFJ_JET_VALID], listed_jet[`SFJ_JET_ETF]
-        };
-        assign incoming_key[listed*KEY_W+:KEY_W] = {
-          incoming_jet[`SFJ_JET_VALID], incoming_jet[`SFJ_JET_ETF]
-        };
+      // Line up the held list ahead of the group in merge and take the keys
+      for (source = 0; source < CHOICES; source = source + 1) begin : g_entry
+        wire [JET_W-1:0] jet;
+        if (source < LIST) begin : g_listed
+          assign jet = list_reg[source*JET_W+:JET_W];
+        end else begin : g_incoming
+          assign jet = sorted_jet[(size*LIST+source-LIST)*JET_W+:JET_W];
+        end
+        assign entry[source*JET_W+:JET_W] = jet;
+        assign entry_key[source*KEY_W+:KEY_W] = {jet[`SFJ_JET_VALID], jet[`SFJ_JET_ETF]};
       end
 
-      // Compare every listed jet with every sorted incoming one
-      // keep is set where the listed jet stays ahead, which includes a tie
-      // in ET because the listed jet comes from a lower row. Group 0 clears
-      // keep, so every incoming jet lands on its own place and the old list
-      // is dropped.
-      for (listed = 0; listed < LIST; listed = listed + 1) begin : g_row
+      assign sorted_jet[size*LIST*JET_W+:LIST*JET_W] = group_reg;
+
+      // Hold the next group for its merge and take its keys
+      for (incoming = 0; incoming < LIST; incoming = incoming + 1) begin : g_next
+        wire [JET_W-1:0] jet = bitonic_out[incoming*JET_W+:JET_W];
+        assign next_jet[incoming*JET_W+:JET_W] = jet;
+        assign next_key[incoming*KEY_W+:KEY_W] = {jet[`SFJ_JET_VALID], jet[`SFJ_JET_ETF]};
+      end
+
+      always @(posedge clk) begin
+        group_reg <= next_jet;
+      end
+
+      // Compare the next group with every entry that can reach the list
+      // ahead is set where the entry stays ahead of the next group's jet,
+      // which includes a tie in ET because the entry comes from a lower row.
+      for (source = 0; source < CHOICES; source = source + 1) begin : g_row
         for (incoming = 0; incoming < LIST; incoming = incoming + 1) begin : g_col
-          assign keep[listed*LIST+incoming] = ~is_below(
-              listed_key[listed*KEY_W+:KEY_W], incoming_key[incoming*KEY_W+:KEY_W]
-          ) & ~restart_reg[size*LIST+listed];
+          assign ahead[source*LIST+incoming] = ~is_below(
+              entry_key[source*KEY_W+:KEY_W], next_key[incoming*KEY_W+:KEY_W]
+          );
         end
       end
 
       // Select the jet that lands on each place of the list
-      // Listed jet i lands on place p when exactly p-i incoming jets beat it, and
-      // incoming jet m lands on place p when exactly p-m listed jets stay ahead.
+      // keep_reg tells whether listed jet i stays ahead of incoming jet m.
+      // Listed jet i lands on place p when exactly p-i incoming jets beat it,
+      // and incoming jet m lands on place p when exactly p-m listed jets stay
+      // ahead. A slot without a group keeps every jet on its place.
       for (place = 0; place < LIST; place = place + 1) begin : g_place
         localparam integer BASE = (size * LIST + place) * CHOICES;
-        wire [CHOICES-1:0] choice = select[BASE+:CHOICES];
-        reg [JET_W-1:0] winner;
-        integer index;
 
         for (listed = 0; listed < LIST; listed = listed + 1) begin : g_old
           if (listed > place) begin : g_none
             assign select[BASE+listed] = 1'b0;
           end else if (listed == place) begin : g_first
-            assign select[BASE+listed] = keep[listed*LIST];
+            assign select[BASE+listed] = keep_reg[listed*LIST];
           end else begin : g_later
-            assign select[BASE+listed] = keep[listed*LIST+place-listed] & ~keep[listed*LIST+place-listed-1];
+            assign select[BASE+listed] = keep_reg[listed*LIST+place-listed] &
+                ~keep_reg[listed*LIST+place-listed-1];
           end
         end
 
@@ -144,27 +161,45 @@ module sfj_sort_merge (
           if (incoming > place) begin : g_none
             assign select[BASE+LIST+incoming] = 1'b0;
           end else if (incoming == place) begin : g_first
-            assign select[BASE+LIST+incoming] = ~keep[incoming];
+            assign select[BASE+LIST+incoming] = ~keep_reg[incoming];
           end else begin : g_later
-            assign select[BASE+LIST+incoming] = ~keep[(place-incoming)*LIST+incoming] & keep[(place-incoming-1)*LIST+incoming];
+            assign select[BASE+LIST+incoming] = ~keep_reg[(place-incoming)*LIST+incoming] &
+                keep_reg[(place-incoming-1)*LIST+incoming];
           end
         end
+
+        for (source = 0; source < CHOICES; source = source + 1) begin : g_choice
+          localparam [0:0] STAY = source == place;
+          assign choice[place*CHOICES+source] = merge_reg[size*LIST+place] ?
+              select[BASE+source] : STAY;
+        end
+
+        // Merge the chosen jet and its comparisons with the next group
+        // keep_next follows the list after this merge, so the comparison
+        // matrix stays out of the loop through the list. Group 0 clears it,
+        // so every jet of that group lands on its own place and the old list
+        // is dropped.
+        wire [CHOICES-1:0] chosen = choice[place*CHOICES+:CHOICES];
+        reg  [  JET_W-1:0] winner;
+        reg  [   LIST-1:0] winner_ahead;
+        integer index;
 
         always @* begin
           winner = {JET_W{1'b0}};
-          for (index = 0; index < LIST; index = index + 1) begin
-            winner = winner | (held[index*JET_W+:JET_W] & {JET_W{choice[index]}}) |
-                (sorted_jet[(size*LIST+index)*JET_W+:JET_W] & {JET_W{choice[LIST+index]}});
+          winner_ahead = {LIST{1'b0}};
+          for (index = 0; index < CHOICES; index = index + 1) begin
+            winner = winner | (entry[index*JET_W+:JET_W] & {JET_W{chosen[index]}});
+            winner_ahead = winner_ahead | (ahead[index*LIST+:LIST] & {LIST{chosen[index]}});
           end
         end
 
-        assign list_next[place*JET_W+:JET_W] = merge_reg[size*LIST+place] ?
-            winner : list_reg[place*JET_W+:JET_W];
+        assign list_next[place*JET_W+:JET_W] = winner;
+        assign keep_next[place*LIST+:LIST]   = winner_ahead & {LIST{~restart_reg[size*LIST+place]}};
       end
 
-      // Hold the list through slots without a group
       always @(posedge clk) begin
         list_reg <= list_next;
+        keep_reg <= keep_next;
       end
 
       assign m_list[size*LIST*JET_W+:LIST*JET_W] = list_reg;
