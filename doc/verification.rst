@@ -862,13 +862,12 @@ permitted waivers. It takes about 4 minutes of CPU time. You run it with:
 Results
 ~~~~~~~
 
-``make mutants`` on the design as committed with
-``Shorten critical paths found by whole-instance synthesis`` killed 25 of
-the 30 mutants in 63 s on 8 cores. ``m027`` was not run (waived). Four
-rows were not run because their line no longer holds the drawn text:
-``m005`` (the lock clear of ``ORBIT_COUNT`` was realigned), ``m022`` and
-``m024`` (the calibration bin and the merge restart were rewritten), and
-``m028`` (its text now occurs twice in the file, on other lines). Against
-the RTL before that change all four were killed: ``m005`` by
-``orbit_wrap``, ``m022`` and ``m024`` by ``random``, ``m028`` by
-``spy_apb``.
+``make mutants`` on the design as committed with ``Draw three mutants in
+place of rows whose lines left the pileup and sort units`` killed all 29
+mutants that it runs, in the four-state simulator. ``m027`` was not run
+(waived). Five rows left the table because the RTL no longer holds their
+line: ``m022`` and ``m024`` (the calibration bin and the merge restart were
+rewritten), ``m016`` and ``m018`` (the pileup prefix restart became a
+register) and ``m025`` (the compactor slot select was rewritten). Each was
+killed while its line existed. ``m031`` to ``m036`` were drawn in their
+place by ``make mutants-draw``.
