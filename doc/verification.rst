@@ -869,5 +869,5 @@ mutants that it runs, in the four-state simulator. ``m027`` was not run
 line: ``m022`` and ``m024`` (the calibration bin and the merge restart were
 rewritten), ``m016`` and ``m018`` (the pileup prefix restart became a
 register) and ``m025`` (the compactor slot select was rewritten). Each was
-killed while its line existed. ``m031`` to ``m036`` were drawn in their
+killed while its line existed. ``m032`` to ``m036`` were drawn in their
 place by ``make mutants-draw``.
