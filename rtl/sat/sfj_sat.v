@@ -54,19 +54,21 @@ module sfj_sat (
   end
 
   // Restart the running sum at group 0
-  // The controls are registered a stage early, because they fan out to
-  // every column of the running sum.
-  reg restart_reg;
+  // The controls are registered ahead of their use, because they fan out to
+  // every column of the running sum. The clear acts a clock before the
+  // advance of group 0.
+  reg clear_reg;
   reg advance_reg;
-  wire [GROUP_W-1:0] early_group = tok_reg[STAGES-3][`SFJ_TOK_GROUP];
+  wire [GROUP_W-1:0] clear_group = tok_reg[STAGES-4][`SFJ_TOK_GROUP];
+  wire clear_valid = tok_reg[STAGES-4][`SFJ_TOK_GVALID];
   wire early_valid = tok_reg[STAGES-3][`SFJ_TOK_GVALID];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      restart_reg <= 1'b0;
+      clear_reg   <= 1'b0;
       advance_reg <= 1'b0;
     end else begin
-      restart_reg <= early_valid & (early_group == GROUP_FIRST);
+      clear_reg   <= clear_valid & (clear_group == GROUP_FIRST);
       advance_reg <= early_valid;
     end
   end
@@ -77,7 +79,7 @@ module sfj_sat (
   ) u_et (
       .clk      (clk),
       .s_value  (s_et),
-      .s_restart(restart_reg),
+      .s_clear  (clear_reg),
       .s_advance(advance_reg),
       .m_sum    (m_sum)
   );
@@ -88,7 +90,7 @@ module sfj_sat (
   ) u_nsat (
       .clk      (clk),
       .s_value  (s_sat),
-      .s_restart(restart_reg),
+      .s_clear  (clear_reg),
       .s_advance(advance_reg),
       .m_sum    (m_nsat)
   );
@@ -99,7 +101,7 @@ module sfj_sat (
   ) u_nbad (
       .clk      (clk),
       .s_value  (s_bad),
-      .s_restart(restart_reg),
+      .s_clear  (clear_reg),
       .s_advance(advance_reg),
       .m_sum    (m_nbad)
   );

@@ -7,7 +7,7 @@ module sfj_sat_table #(
 ) (
     input  wire                               clk,
     input  wire [ `SFJ_GROUP_TOWERS*IN_W-1:0] s_value,
-    input  wire                               s_restart,
+    input  wire                               s_clear,
     input  wire                               s_advance,
     output wire [`SFJ_GROUP_TOWERS*SUM_W-1:0] m_sum
 );
@@ -31,7 +31,6 @@ module sfj_sat_table #(
   wire [TOWERS*SUM_W-1:0] prefix16_next;
   wire [TOWERS*SUM_W-1:0] prefix_full;
   wire [TOWERS*SUM_W-1:0] sum_next;
-  wire [  COLS*SUM_W-1:0] carry_in;
 
   genvar row, col;
   generate
@@ -47,9 +46,6 @@ module sfj_sat_table #(
       assign column_next[(1*COLS+col)*SUM_W+:SUM_W] = pair01;
       assign column_next[(2*COLS+col)*SUM_W+:SUM_W] = pair01 + value2;
       assign column_next[(3*COLS+col)*SUM_W+:SUM_W] = pair01 + (value2 + value3);
-
-      // Restart at group 0
-      assign carry_in[col*SUM_W+:SUM_W] = s_restart ? SUM_ZERO : carry_reg[col*SUM_W+:SUM_W];
 
       for (row = 0; row < GROUP_ROWS; row = row + 1) begin : g_row
         localparam integer LSB = (row * COLS + col) * SUM_W;
@@ -83,7 +79,7 @@ module sfj_sat_table #(
         end
 
         // Add rows above the group
-        assign sum_next[LSB+:SUM_W] = carry_in[col*SUM_W+:SUM_W] + prefix_full[LSB+:SUM_W];
+        assign sum_next[LSB+:SUM_W] = carry_reg[col*SUM_W+:SUM_W] + prefix_full[LSB+:SUM_W];
       end
     end
   endgenerate
@@ -97,9 +93,15 @@ module sfj_sat_table #(
   end
 
   // Keep the last row for the next group
+  // The row above group 0 is cleared in the clock before group 0 is added,
+  // so the clear stays off the adders. A flush slot always comes between
+  // group 9 and the next group 0, so the clear never meets an advance.
   always @(posedge clk) begin
     if (s_advance) begin
       carry_reg <= sum_next[(GROUP_ROWS-1)*COLS*SUM_W+:COLS*SUM_W];
+    end
+    if (s_clear) begin
+      carry_reg <= {COLS{SUM_ZERO}};
     end
   end
 
