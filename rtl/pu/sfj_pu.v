@@ -38,6 +38,11 @@ module sfj_pu (
   localparam integer HIGH_W = PW - FRAC;
   localparam integer LOW_W = FRAC + 4;
   localparam integer LOCAL_HIGH_W = LOCAL_W - FRAC;
+  // Copies of the negated ceiling, each read by a quarter of the slots
+  // The copies are marked keep, because synthesis merges equal registers.
+  localparam integer COPIES = 4;
+  localparam integer COPY_SLOTS = NSLOT / COPIES;
+  localparam integer CEIL_COPIES_W = COPIES * PILES * CEIL_W;
 
   // Cond tap and active cap
   reg  [       GROUP_ET_W-1:0] et_reg;
@@ -81,7 +86,7 @@ module sfj_pu (
   reg  [      PILES*LOW_W-1:0] low_scale_reg;
   reg  [            PILES-1:0] fraction_reg;
   reg  [               TW-1:0] pile_tok_reg;
-  reg  [     PILES*CEIL_W-1:0] negated_ceil_reg;
+  (* keep *)reg  [    CEIL_COPIES_W-1:0] negated_ceil_reg;
   reg  [       PILES*FRAC-1:0] remainder_reg;
 
   // Subtraction
@@ -213,6 +218,7 @@ module sfj_pu (
         wire [CEIL_W-1:0] high_wide;
         wire [CEIL_W-1:0] high_scale;
         wire [ LOW_W-1:0] low_part;
+        wire [CEIL_W-1:0] negated_ceil_next;
 
         // Pick the window rows
         if (BOTTOM >= 2 * ROWS + 1) begin : g_bottom_new
@@ -271,27 +277,59 @@ module sfj_pu (
         // taken one clock early.
         assign low_part = low_scale_reg[PILE*LOW_W+:LOW_W];
 
-        always @(posedge clk) begin
-          negated_ceil_reg[PILE*CEIL_W+:CEIL_W] <= {CEIL_W{1'b0}} - high_scale -
-              {{(CEIL_W - LOW_W + FRAC) {1'b0}}, low_part[LOW_W-1:FRAC]} -
-              {{(CEIL_W - 1) {1'b0}}, fraction_reg[PILE]};
+        assign negated_ceil_next = {CEIL_W{1'b0}} - high_scale -
+            {{(CEIL_W - LOW_W + FRAC) {1'b0}}, low_part[LOW_W-1:FRAC]} -
+            {{(CEIL_W - 1) {1'b0}}, fraction_reg[PILE]};
+
+        always @(posedge clk) begin : load_copies
+          integer copy;
+          for (copy = 0; copy < COPIES; copy = copy + 1) begin
+            negated_ceil_reg[(copy*PILES+PILE)*CEIL_W+:CEIL_W] <= negated_ceil_next;
+          end
           remainder_reg[PILE*FRAC+:FRAC] <= {FRAC{1'b0}} - low_part[FRAC-1:0];
         end
       end
     end
   endgenerate
 
+  // Find the carry out of a sum
+  // The carry is written as a tree of generate and propagate pairs, so
+  // synthesis keeps it shallow instead of taking it from a ripple of adder
+  // cells.
+  function carry_out;
+    input [SUMW-1:0] left;
+    input [SUMW-1:0] right;
+    integer width;
+    integer j;
+    reg [SUMW-1:0] gen;
+    reg [SUMW-1:0] prop;
+    begin
+      gen  = left & right;
+      prop = left | right;
+      for (width = 1; width < SUMW; width = width * 2) begin
+        for (j = 0; j + width < SUMW; j = j + 2 * width) begin
+          gen[j]  = gen[j+width] | (prop[j+width] & gen[j]);
+          prop[j] = prop[j+width] & prop[j];
+        end
+      end
+      carry_out = gen[0];
+    end
+  endfunction
+
   // Subtract the pileup from every compacted slot
   // W*2^14 - U is W less the ceiling in whole units plus the remainder, and
   // is negative exactly when W is below the ceiling. The four rows of the
   // group are subtracted in parallel and the slot's row picks one, so the
-  // row match runs beside the subtraction rather than ahead of it. At most
-  // one row matches, so the picks are merged without priority.
+  // row match runs beside the subtraction rather than ahead of it. The sign
+  // comes from the carry out of the low 17 bits. At most one row matches,
+  // so the picks are merged without priority.
   genvar i;
   generate
     for (s = 0; s < NS; s = s + 1) begin : g_sub_size
       for (i = 0; i < NSLOT; i = i + 1) begin : g_slot
         localparam integer SLOT = s * NSLOT + i;
+        localparam integer COPY = i / COPY_SLOTS;
+        localparam integer FIRST_PILE = s * ROWS;
         wire [CSW-1:0] record;
         wire [ RW-1:0] row;
         reg  [ UW-1:0] etsub;
@@ -299,15 +337,20 @@ module sfj_pu (
         assign row = record[`SFJ_CS_ROW];
 
         always @* begin : pick_row
-          integer k;
-          reg [1:0] centre;
-          reg [CEIL_W-1:0] excess;
+          integer              k;
+          reg     [       1:0] centre;
+          reg     [CEIL_W-1:0] negated_ceil;
+          reg     [  SUMW-1:0] excess;
+          reg                  negative;
           etsub = {UW{1'b0}};
           for (k = 0; k < ROWS; k = k + 1) begin
             centre = k[1:0];
-            excess = {1'b0, record[`SFJ_CS_SUM]} + negated_ceil_reg[(s*ROWS+k)*CEIL_W+:CEIL_W];
-            if (row == {pile_tok_reg[`SFJ_TOK_GROUP], centre} && !excess[CEIL_W-1]) begin
-              etsub = etsub | {excess[SUMW-1:0], remainder_reg[(s*ROWS+k)*FRAC+:FRAC]};
+            negated_ceil = negated_ceil_reg[(COPY*PILES+FIRST_PILE+k)*CEIL_W+:CEIL_W];
+            excess = record[`SFJ_CS_SUM] + negated_ceil[SUMW-1:0];
+            negative = negated_ceil[CEIL_W-1] ^
+                carry_out(record[`SFJ_CS_SUM], negated_ceil[SUMW-1:0]);
+            if (row == {pile_tok_reg[`SFJ_TOK_GROUP], centre} && !negative) begin
+              etsub = etsub | {excess, remainder_reg[(FIRST_PILE+k)*FRAC+:FRAC]};
             end
           end
         end
