@@ -28,14 +28,28 @@ module sfj_sort_bitonic (
 
   // Compare two keys with one subtraction
   // The slot index makes every key unique, so the first key wins exactly
-  // when the difference is not negative.
+  // when the subtraction leaves no borrow. The borrow is formed by a
+  // parallel prefix, because synthesis maps a plain subtraction to a ripple
+  // chain that leaves too little of the clock after the calibration output.
   function first_wins;
     input [KEY_W-1:0] first;
     input [KEY_W-1:0] second;
-    reg [KEY_W:0] difference;
+    integer distance;
+    integer bit_index;
+    reg [KEY_W-1:0] borrow_generate;
+    reg [KEY_W-1:0] borrow_propagate;
     begin
-      difference = {1'b0, first} - {1'b0, second};
-      first_wins = ~difference[KEY_W];
+      borrow_generate  = ~first & second;
+      borrow_propagate = ~(first ^ second);
+      for (distance = 1; distance < KEY_W; distance = distance * 2) begin
+        for (bit_index = KEY_W - 1; bit_index >= distance; bit_index = bit_index - 1) begin
+          borrow_generate[bit_index] = borrow_generate[bit_index] |
+              (borrow_propagate[bit_index] & borrow_generate[bit_index-distance]);
+          borrow_propagate[bit_index] = borrow_propagate[bit_index] &
+              borrow_propagate[bit_index-distance];
+        end
+      end
+      first_wins = ~borrow_generate[KEY_W-1];
     end
   endfunction
 
