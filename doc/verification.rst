@@ -862,12 +862,12 @@ permitted waivers. It takes about 4 minutes of CPU time. You run it with:
 Results
 ~~~~~~~
 
-``make mutants`` on the design as committed with ``Draw three mutants in
-place of rows whose lines left the pileup and sort units`` killed all 29
+``make mutants`` in the CI run recorded in the README killed all 29
 mutants that it runs, in the four-state simulator. ``m027`` was not run
-(waived). Five rows left the table because the RTL no longer holds their
+(waived). Six rows left the table because the RTL no longer holds their
 line: ``m022`` and ``m024`` (the calibration bin and the merge restart were
 rewritten), ``m016`` and ``m018`` (the pileup prefix restart became a
-register) and ``m025`` (the compactor slot select was rewritten). Each was
-killed while its line existed. ``m032`` to ``m036`` were drawn in their
-place by ``make mutants-draw``.
+register), ``m025`` (the compactor slot select was rewritten) and ``m034``
+(the pileup clamp takes its sign from a carry tree). Each was killed while
+its line existed. ``m032`` to ``m037`` were drawn in their place by
+``make mutants-draw``.
