@@ -4,8 +4,11 @@
 // The sort unit is two top-level modules, compactor and merge, that only sfj_top joins
 lint_off -rule MULTITOP -file "rtl/sort/*"
 
-// Token buses carry every field along the pipeline, and a unit reads only the fields it needs
-lint_off -rule UNUSEDSIGNAL -file "rtl/*" -match "*_tok*'*"
+// Token buses carry every field along the pipeline, and these units read only the fields they need
+lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/sfj_csr_spy.v" -match "*'s_tok'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pu/sfj_pu.v" -match "*'pile_tok_reg'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sort/sfj_sort_merge.v" -match "*'restart_tok'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/sfj_tx.v" -match "*'s_cal_tok'*"
 
 // The windows of the smaller sizes never reach the outer columns of their selected rows
 lint_off -rule UNUSEDSIGNAL -file "*rtl/win/sfj_win.v" -match "Bits of signal are not used: 's_*_*'*"
