@@ -722,32 +722,29 @@ File                    Contents
 Results
 ~~~~~~~
 
-Measured by ``make coverage`` on the test list with 34 top-level tests, in
-9 minutes 15 seconds on 8 cores.
+Measured by ``make coverage`` in the CI run recorded in the README, from
+the data of the 38 ``tb_top`` runs of ``make test``.
 
 ========== ================ ================
 Unit       Lines            Branches
 ========== ================ ================
-sfj_cal    25 of 25         12 of 12
+sfj_cal    27 of 27         12 of 12
 sfj_cond   6 of 6           14 of 14
-sfj_csr    100 of 100       95 of 96
+sfj_csr    116 of 116       104 of 104
 sfj_lbuf   5 of 5           10 of 10
 sfj_lmax   7 of 7           6 of 6
-sfj_pu     58 of 58         20 of 20
+sfj_pu     64 of 64         14 of 14
 sfj_rx     27 of 27         54 of 54
 sfj_sat    8 of 8           8 of 8
-sfj_sort   18 of 18         14 of 14
+sfj_sort   26 of 26         14 of 14
 sfj_ttc    29 of 29         76 of 76
 sfj_tx     39 of 39         34 of 34
 sfj_win    6 of 6           2 of 2
-Total      328 of 328       345 of 346
-           (100.0%)         (99.7%)
+Total      360 of 360       348 of 348
+           (100.0%)         (100.0%)
 ========== ================ ================
 
-All 37 cover points were hit. The branch that is not covered is the stop
-command of the spy playback while a slot is being played
-(``sfj_csr_spy.v`` line 424). A test that writes the stop command in beats 1
-to 10 of a played crossing reaches it.
+All 38 cover points were hit.
 
 Mutation testing
 ----------------

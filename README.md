@@ -47,9 +47,11 @@ The interface, every register and the bit-exact arithmetic are specified in
 |---|---|---|---|
 | Latency, nominal trailer to beat 0 | 37 clocks on every one of 10,006 frames, none lost | constant, at most 40 | `make test` (`full_occupancy`) |
 | Calibrated ET against double precision | 100% of 215,232 jets within 1 LSB, largest difference 0.524 LSB | 99.9% within 1 LSB, all within 2 LSB | `make accuracy` after `make test` |
-| Whole instance at 480 MHz, slow ASAP7 corner | worst slack -489.6 ps, 1,124 failing endpoints, 619,741 cells (missed) | no negative slack | `make synth` |
-| Line and branch coverage of the RTL | 328 of 328 lines, 345 of 346 branches, 37 of 37 cover points | 90% | `make coverage` |
+| Whole instance at 480 MHz, slow ASAP7 corner | worst slack -93.4 ps, 33 failing endpoints, 620,784 cells (missed); the layout estimate of synthesis meets the clock with 4 ps to spare | no negative slack | `make synth` |
+| Synthesized netlist from X | `basic` passes, 18 frames and 3 responses match, every control output known on all 296 clocks after reset | one top-level test passes, control outputs known after reset | `make gatesim` after `make synth` |
+| Line and branch coverage of the RTL | 360 of 360 lines, 348 of 348 branches, 38 of 38 cover points | 90% | `make coverage` |
 | Layout of `sfj_cond` | 24,384 cells, no DRC or antenna violation, setup +693 ps and hold +25 ps over both corners, routed netlist equal to the RTL | every net routed, no violation, no negative slack | `make pnr PNR_UNITS=sfj_cond` |
+| Layout of `sfj_ttc` | 1,365 cells, no DRC or antenna violation, setup +1,073.7 ps and hold +10.8 ps over both corners, routed netlist equal to the RTL | every net routed, no violation, no negative slack | `make pnr PNR_UNITS=sfj_ttc` |
 
 Known issues and unmet targets are listed in
 [dv/tests/known_issues.txt](dv/tests/known_issues.txt) and under
@@ -63,31 +65,48 @@ The test command, which `.ci/run` runs after installing what it needs, is:
 make lint test elab mutants coverage formal
 ```
 
+`.ci/run` runs the targets side by side in four lanes (test and then
+coverage, formal, lint and then elab, and mutants). It prints each
+target's result and time, and the whole log of every target that failed.
+The logs are kept in `build/ci/`. With `make -j`, make runs coverage after
+test when you ask for both.
+
 - `make lint` runs Verilator `-Wall` and slang on the block and on every
   unit's file list, with the waivers and their reasons in `rtl/lint/`.
 - `make test` runs the top-level, two-instance and unit tests of
   `dv/tests/tests.txt` in Verilator and in the four-state simulator, on
   fixed seeds with assertions on. Each test generates its events with
   `dv/model/gen_scenario.py`, and the reference model `dv/model/sfj_model.py`
-  writes the expected frames.
+  writes the expected frames. The longest runs start first. The Verilator
+  build of `tb_top` counts lines and branches, and each of its runs leaves
+  its coverage data in its run folder.
 - `make elab` reads the block in synthesis lint and refuses latches,
   combinational loops and undriven or multiply driven nets.
 - `make mutants` runs the one-line RTL faults of `dv/mutants/mutants.tsv`
   for the units listed in `dv/mutants/units_enabled.txt`.
-- `make coverage` measures line and branch coverage of the RTL over the
-  tests of `tb_top` in Verilator, with the exclusions and their reasons in
-  `dv/coverage/`.
+- `make coverage` merges the line and branch data of the `tb_top` runs of
+  the last `make test` and checks it against the exclusions and their
+  reasons in `dv/coverage/`. A run whose data is missing, or was made from
+  other sources, runs again first, so `make coverage` also works alone.
 - `make formal` runs the SymbiYosys proofs of `dv/formal/` and the
-  deliberate test bugs that show each proof can fail.
+  deliberate test bugs that show each proof can fail. Every proved property
+  is also a concurrent assertion in the bound checkers, so it runs in every
+  simulation.
 - `make accuracy` compares the jets of the `accuracy` test with a
   double-precision model.
-- `make synth` synthesizes and times the whole instance. `make pnr` lays
-  out the block unit by unit from one config (`syn/config.mk`) and one SDC
+- `make synth` synthesizes and times the whole instance. `make gatesim`,
+  after `make synth`, runs the `basic` test on the synthesized netlist with
+  every flop starting unknown and checks that every control output is
+  known from the first clock after reset. `make pnr` lays out the block
+  unit by unit from one config (`syn/config.mk`) and one SDC
   (`syn/constraints.sdc`), because the instance is far past 40,000 cells.
 
-In a fresh clone on 8 cores, `.ci/run` passed all six targets in 1,488 s:
-77 test runs, 29 mutants killed and one waived (m027, with its reason in
-the table), 17 proofs and deliberate test bugs.
+In a fresh clone on 8 cores, `.ci/run` passed all six targets in 1,481 s,
+well over the ten-minute aim: 85 test runs, 29 mutants killed and one
+waived (m027, with its reason in the table), 19 proofs and deliberate test
+bugs. The longest lane was `make test` (1,470 s), whose longest run,
+`counters_saturate` in Verilator, took 625 s with the four lanes sharing
+the cores.
 
 Which tool runs each step, with versions and commands, is in
 [tools/README.rst](tools/README.rst). The project needs Python 3 with NumPy
@@ -109,26 +128,39 @@ and SciPy.
 
 These are the misses and gaps as they stand:
 
-- The whole instance misses 480 MHz at the slow corner after two rounds of
-  RTL changes (`make synth`). Before them the worst slack was -404.2 ps with
-  4,511 failing endpoints; after them it is -489.6 ps with 1,124. The worst
-  paths per unit are the spy memory enables and the APB read mux in
-  `sfj_csr` (-490 ps), the pileup prefix differences in `sfj_pu` (-348 ps),
-  the last bitonic level and the running merge loop in `sfj_sort_merge`
-  (-245 ps and -45 ps), the compactor's slot select (-232 ps) and the
-  coefficient pick in `sfj_cal` (-109 ps). No two bitonic levels share a
-  clock.
-- Only `sfj_cond` has been laid out. The other units, the equivalence check
-  of their routed netlists and the netlist simulation from X have not been
-  run.
+- The whole instance still misses 480 MHz at the slow corner in the timing
+  report of `make synth`, after four rounds of RTL changes. The first
+  measurement showed -404.2 ps with 4,511 failing endpoints, and the one
+  before this last round -489.6 ps with 1,124. It now shows -93.4 ps with
+  33 failing endpoints, in the compactor's slot select (-93.4 ps), the
+  running merge (-40.0 ps) and the pileup subtraction (-23.6 ps). The
+  layout estimate of the same run meets the clock with 4 ps to spare. The
+  local-maximum comparisons showed -127.8 ps in one run of this round and
+  none in the last, so their margin is small. Bitonic levels 2 and 3 share
+  a clock, which synthesis shows they fit, and every other level has its
+  own.
+- `s_apb_prdata` is the one output not driven straight from a register.
+  Register reads answer with no wait state, so the read word is selected in
+  the access phase from the address stored in the setup phase.
+- Only `sfj_cond` and `sfj_ttc` have been laid out. `sfj_lbuf` cannot be
+  laid out alone at the shared settings: its 26,442 port bits need a die
+  perimeter of 1,692 um, and on a die of that size its inputs miss hold by
+  up to 358 ps. `sfj_tx` misses the clock by 48.8 ps from `rst_n` in its
+  own synthesis, which times the reset like a data input, so it has not
+  been laid out. The other units have not been laid out.
 - The formal proofs run at reduced sizes: the compactor bounded at depth 3
   with 12 free candidate positions a task, the timing control unbounded for
-  orbit lengths of 1 to 4, one receiver lane bounded at depth 40. The
-  running top-12 merge has no closed proof; its order is checked by an
-  assertion in simulation and against a sorted reference in `unit_sort`.
-- A reset while an output frame is on the pins is not tested, because the
-  reference model does not predict a cut frame.
+  orbit lengths of 1 to 4, one receiver lane bounded at depth 40, and the
+  running merge unbounded for a list of 4 with a 2-bit ET and a sorter
+  that is assumed. The whole sorter has no closed proof; it is checked in
+  simulation by the merge's concurrent twin and against a sorted reference
+  in `unit_sort`.
+- `m027` stays waived. Its equivalence proof leaves three bits of the
+  output spy memory address unproven, which differ only while that memory
+  is not enabled.
+- Verilator line coverage places no point on continuous assignments and
+  generate logic, so the line figure says little about the datapath.
+  Toggle and expression coverage are not measured.
 - The two-instance tests and the local-maximum unit bench run in the
   four-state simulator alone, to keep the Verilator builds within the CI
   budget.
-
