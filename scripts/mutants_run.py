@@ -15,6 +15,9 @@ import shutil
 import subprocess
 import sys
 
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import run_tests  # noqa: E402
+
 NOT_RUN = ("waived", "equivalent")
 
 
@@ -62,10 +65,7 @@ def test_simulators(tests_path, name):
 
 
 def known_issues(path):
-    if not os.path.exists(path):
-        return set()
-    with open(path) as handle:
-        return {line.split("#", 1)[0].split()[0] for line in handle if line.split("#", 1)[0].split()}
+    return set(run_tests.parse_known(path))
 
 
 def run(row, root, out, tests_path, preferred, known):

@@ -19,7 +19,8 @@ from dv/model/sfj_model.py, both into build/test/NAME) and timeout=SECONDS
 where DIR is build/test/NAME/SIMULATOR and holds links to the generated
 files. A run passes when the simulator exits 0, its log holds the
 line "TEST PASSED NAME" and no line of error, fatal, failed assertion or
-"TEST FAILED". The known-issues list has a test name and a reason a line.
+"TEST FAILED". A test of kind test on the known-issues list is reported but
+does not fail the run.
 
 The runs share --jobs slots with the Verilator builds. A top's Verilator
 runs start as soon as its build is done, and the longest runs go first:
@@ -115,15 +116,28 @@ def parse_tests(path):
     return tests
 
 
+KNOWN_KINDS = ("test", "target", "gap", "feature")
+
+
 def parse_known(path):
+    """Failing tests of the known-issues list, by name, with their reasons.
+
+    Each entry is a kind, a name and a reason. Only entries of kind test name
+    a test; the others record missed targets, gaps and features not built.
+    """
     known = {}
     if path and os.path.exists(path):
         with open(path) as handle:
-            for line in handle:
+            for number, line in enumerate(handle, 1):
                 line = line.split("#", 1)[0].strip()
-                if line:
-                    name, _, reason = line.partition(" ")
-                    known[name] = reason.strip()
+                if not line:
+                    continue
+                words = line.split(None, 2)
+                if len(words) < 3 or words[0] not in KNOWN_KINDS:
+                    sys.exit(f"{path}:{number}: expected a kind ({', '.join(KNOWN_KINDS)}), "
+                             f"a name and a reason")
+                if words[0] == "test":
+                    known[words[1]] = words[2]
     return known
 
 
