@@ -45,3 +45,9 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # Timing repair
 export HOLD_SLACK_MARGIN = 10
 export SETUP_SLACK_MARGIN = 0
+
+# Hooks
+# The reset is timed from clock-tree synthesis on, and its paths are
+# reported once the tree is built.
+export PRE_CTS_TCL = $(REPO_ROOT)/syn/reset_timing.tcl
+export POST_CTS_TCL = $(REPO_ROOT)/syn/cts_post.tcl

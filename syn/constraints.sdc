@@ -11,6 +11,13 @@ set_clock_uncertainty -hold 20 [get_clocks clk]
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
 
+# Reset before layout
+# The synchronous reset rst_n reaches every register of a unit with no buffer
+# until placement builds its tree, so its paths are left untimed here. The
+# layout takes this exception back before clock-tree synthesis (see
+# syn/reset_timing.tcl) and times rst_n like any other input from then on.
+set_false_path -from [get_ports rst_n]
+
 # Input delays
 # Every input is launched by a flip-flop of a neighbouring block on the same
 # clock and crosses a short wire, so it may use a quarter of the period.
