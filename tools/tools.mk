@@ -71,7 +71,9 @@ synth: $(TOP_FILELIST)
 # Unit-by-unit layout
 # Each unit is synthesized on its own, laid out by the stock flow with
 # laypnr in place of openroad, and its routed netlist is proved equal to
-# its RTL.
+# its RTL. Only exit 0 of eqcheck counts as proved; its verdict goes to
+# eq/verdict.txt, which the layout summary reads together with the flow's
+# reports, so that a failed layout still shows every figure.
 # Units without a module of their own name (sfj_sort) have no single top
 # and are left out unless named.
 unit_has_top = $(shell grep -lsE '^\s*module\s+$(1)\b' $(call filelist_files,rtl/$(1).f))
@@ -97,16 +99,19 @@ pnr-%: rtl/%.f
 		SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/$*/syn/$*.v \
 		OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(JOBS) \
 		> $(PNR_DIR)/$*/flow.log 2>&1 || { tail -30 $(PNR_DIR)/$*/flow.log; exit 1; }
-	@$(PYTHON) scripts/layout_summary.py $(PNR_DIR)/$*/flow/reports/asap7/$*/base
 	@echo "pnr: $* equivalence of the routed netlist"
 	@$(GATESYN) ref --top $* $(addprefix --lib ,$(call macro_libs,$<)) -o $(PNR_DIR)/$*/eq/in/ref.v --findings $(PNR_DIR)/$*/eq/in/ref.found -f $< \
 		> $(PNR_DIR)/$*/eq/ref.log 2>&1 || { cat $(PNR_DIR)/$*/eq/ref.log; exit 1; }
 	@cp $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v $(PNR_DIR)/$*/eq/in/net.v
 	@cp -r $(PNR_DIR)/$*/syn/stages $(PNR_DIR)/$*/eq/in/stages
 	@tools/eqcheck_job.sh $* $(ASAP7_SS_LIBS) $(call macro_libs,$<) > $(PNR_DIR)/$*/eq/job.yaml
-	@cd $(PNR_DIR)/$*/eq && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 \
-		|| { tail -5 eqcheck.log; echo "pnr: $* routed netlist not proved equal"; exit 1; }
-	@grep -h 'Verdict' $(PNR_DIR)/$*/eq/eqcheck.log | sed 's/^.*Verdict/Verdict/'
+	@status=0; cd $(PNR_DIR)/$*/eq && { $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 || status=$$?; }; \
+	verdict=$$(grep -h 'Verdict' eqcheck.log | sed 's/^.*Verdict/Verdict/' | tail -1); \
+	echo "$${verdict:-no verdict line in eqcheck.log}"; \
+	if [ $$status -eq 0 ]; then echo proved; else echo "not proved"; echo "eqcheck exit $$status"; fi > verdict.txt; \
+	echo "$${verdict:-no verdict line}" >> verdict.txt
+	@$(PYTHON) scripts/layout_summary.py $(PNR_DIR)/$*/flow/reports/asap7/$*/base \
+		--equivalence $(PNR_DIR)/$*/eq/verdict.txt --corners WC BC
 
 # Netlist simulation
 # The netlist of make synth runs one test of dv/gate/tests.txt in poppy with
