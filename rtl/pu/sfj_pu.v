@@ -292,27 +292,29 @@ module sfj_pu (
     end
   endgenerate
 
-  // Find the carry out of a sum
-  // The carry is written as a tree of generate and propagate pairs, so
-  // synthesis keeps it shallow instead of taking it from a ripple of adder
-  // cells.
-  function carry_out;
+  // Add with a parallel prefix carry
+  // The carry out sits above the sum. Written as a plain addition, the sum
+  // is mapped to a ripple of adder cells, which is too slow behind the
+  // compactor's register.
+  function [SUMW:0] prefix_add;
     input [SUMW-1:0] left;
     input [SUMW-1:0] right;
-    integer width;
+    integer distance;
     integer j;
+    reg [SUMW-1:0] half_sum;
     reg [SUMW-1:0] gen;
     reg [SUMW-1:0] prop;
     begin
-      gen  = left & right;
-      prop = left | right;
-      for (width = 1; width < SUMW; width = width * 2) begin
-        for (j = 0; j + width < SUMW; j = j + 2 * width) begin
-          gen[j]  = gen[j+width] | (prop[j+width] & gen[j]);
-          prop[j] = prop[j+width] & prop[j];
+      half_sum = left ^ right;
+      gen = left & right;
+      prop = half_sum;
+      for (distance = 1; distance < SUMW; distance = distance * 2) begin
+        for (j = SUMW - 1; j >= distance; j = j - 1) begin
+          gen[j]  = gen[j] | (prop[j] & gen[j-distance]);
+          prop[j] = prop[j] & prop[j-distance];
         end
       end
-      carry_out = gen[0];
+      prefix_add = {gen[SUMW-1], half_sum ^ {gen[SUMW-2:0], 1'b0}};
     end
   endfunction
 
@@ -321,8 +323,9 @@ module sfj_pu (
   // is negative exactly when W is below the ceiling. The four rows of the
   // group are subtracted in parallel and the slot's row picks one, so the
   // row match runs beside the subtraction rather than ahead of it. The sign
-  // comes from the carry out of the low 17 bits. At most one row matches,
-  // so the picks are merged without priority.
+  // comes from the carry out of the low 17 bits, taken from the same prefix
+  // network as the sum. At most one row matches, so the picks are merged
+  // without priority.
   genvar i;
   generate
     for (s = 0; s < NS; s = s + 1) begin : g_sub_size
@@ -340,15 +343,16 @@ module sfj_pu (
           integer              k;
           reg     [       1:0] centre;
           reg     [CEIL_W-1:0] negated_ceil;
+          reg     [    SUMW:0] total;
           reg     [  SUMW-1:0] excess;
           reg                  negative;
           etsub = {UW{1'b0}};
           for (k = 0; k < ROWS; k = k + 1) begin
             centre = k[1:0];
             negated_ceil = negated_ceil_reg[(COPY*PILES+FIRST_PILE+k)*CEIL_W+:CEIL_W];
-            excess = record[`SFJ_CS_SUM] + negated_ceil[SUMW-1:0];
-            negative = negated_ceil[CEIL_W-1] ^
-                carry_out(record[`SFJ_CS_SUM], negated_ceil[SUMW-1:0]);
+            total = prefix_add(record[`SFJ_CS_SUM], negated_ceil[SUMW-1:0]);
+            excess = total[SUMW-1:0];
+            negative = negated_ceil[CEIL_W-1] ^ total[SUMW];
             if (row == {pile_tok_reg[`SFJ_TOK_GROUP], centre} && !negative) begin
               etsub = etsub | {excess, remainder_reg[(FIRST_PILE+k)*FRAC+:FRAC]};
             end
