@@ -36,6 +36,30 @@ module sfj_lmax_size (
   localparam integer PAIRS = ROWS * ROW_PAIRS;
   localparam integer CROSS_ROW_0 = ROW_PAIRS - offset_base(2);
   localparam integer CROSS = CROSS_ROW_0 + ROW_PAIRS - offset_base(7);
+  localparam integer PART_W = 7;
+  localparam integer TOP_W = KEY_W - 3 * PART_W;
+
+  // Find whether the earlier key is below the later one
+  // The keys are subtracted in four parts, and each part gives its borrow
+  // and whether it is equal. The borrows are then passed up through equal
+  // parts. Synthesis builds one whole-width subtraction as a ripple that
+  // only just meets the clock, so the parts are kept apart.
+  function key_below;
+    input [KEY_W-1:0] early;
+    input [KEY_W-1:0] later;
+    reg [PART_W:0] part0;
+    reg [PART_W:0] part1;
+    reg [PART_W:0] part2;
+    reg [ TOP_W:0] part3;
+    begin
+      part0 = {1'b0, early[0+:PART_W]} - {1'b0, later[0+:PART_W]};
+      part1 = {1'b0, early[PART_W+:PART_W]} - {1'b0, later[PART_W+:PART_W]};
+      part2 = {1'b0, early[2*PART_W+:PART_W]} - {1'b0, later[2*PART_W+:PART_W]};
+      part3 = {1'b0, early[3*PART_W+:TOP_W]} - {1'b0, later[3*PART_W+:TOP_W]};
+      key_below = part3[TOP_W] | (~|part3 & (part2[PART_W] | (~|part2 &
+          (part1[PART_W] | (~|part1 & part0[PART_W])))));
+    end
+  endfunction
 
   // Offsets of the 12 earlier neighbours: same row, then one and two rows up
   function integer offset_row;
@@ -207,19 +231,16 @@ module sfj_lmax_size (
             localparam integer EARLY_COL = col + offset_col(offset) - WIN_FIRST;
             wire [KEY_W-1:0] later_key;
             wire [KEY_W-1:0] early_key;
-            wire [  KEY_W:0] difference;
             if (EARLY_ROW >= 0) begin : g_within
               localparam integer EARLY = EARLY_ROW * COLS + EARLY_COL;
               assign later_key = {last_sum_reg[LATER*SUM_W+:SUM_W], last_et_reg[LATER*ET_W+:ET_W]};
               assign early_key = {last_sum_reg[EARLY*SUM_W+:SUM_W], last_et_reg[EARLY*ET_W+:ET_W]};
-              assign cmp_next[pair_index(row, col, offset)] = ~difference[KEY_W];
             end else begin : g_across
               localparam integer EARLY = (EARLY_ROW + ROWS) * COLS + EARLY_COL;
               assign later_key = {s_sum[LATER*SUM_W+:SUM_W], s_center_et[LATER*ET_W+:ET_W]};
               assign early_key = {last_sum_reg[EARLY*SUM_W+:SUM_W], last_et_reg[EARLY*ET_W+:ET_W]};
-              assign cmp_next[pair_index(row, col, offset)] = ~difference[KEY_W];
             end
-            assign difference = {1'b0, early_key} - {1'b0, later_key};
+            assign cmp_next[pair_index(row, col, offset)] = ~key_below(early_key, later_key);
           end
         end
       end
