@@ -30,16 +30,32 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement
+ifeq ($(UNIT),sfj_lbuf)
+# Its 26,442 port bits, not its cells, set the die of sfj_lbuf. At 45%
+# utilization the die is far too small for them on two pin layers each
+# way, and the 490 um die that they fit gave a clock tree about 450 ps
+# deep, too deep for hold at the inputs. With pins on three layers each way
+# a 300 um die holds 75,560 pin slots and its tree is about 390 ps deep.
+export DIE_AREA = 0 0 300 300
+export CORE_AREA = 2 2 298 298
+else
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
+endif
 export PLACE_DENSITY_LB_ADDON = 0.20
 
 # Pins
 # Units pass whole crossings between them, so several have thousands of
-# port bits. Pins take every track on two layers each way to fit the die.
+# port bits. Pins take every track on two layers each way to fit the die,
+# and on three in sfj_lbuf.
+ifeq ($(UNIT),sfj_lbuf)
+export IO_PLACER_H = M2 M4 M6
+export IO_PLACER_V = M3 M5 M7
+else
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
+endif
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Timing repair
