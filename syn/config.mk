@@ -35,9 +35,10 @@ ifeq ($(UNIT),sfj_lbuf)
 # utilization the die is far too small for them on two pin layers each
 # way, and the 490 um die that they fit gave a clock tree about 450 ps
 # deep, too deep for hold at the inputs. With pins on three layers each way
-# a 300 um die holds 75,560 pin slots and its tree is about 390 ps deep.
-export DIE_AREA = 0 0 300 300
-export CORE_AREA = 2 2 298 298
+# a 170 um die holds 42,638 pin slots and its tree is about 250 ps deep
+# (390 ps on a 300 um die).
+export DIE_AREA = 0 0 170 170
+export CORE_AREA = 2 2 168 168
 else
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
