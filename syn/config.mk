@@ -65,8 +65,10 @@ export SETUP_SLACK_MARGIN = 0
 
 # Hooks
 # The reset is timed from clock-tree synthesis on, and its paths are
-# reported once the tree is built. The final hook writes the slack of each
-# corner and the count of unrouted nets for the layout summary.
+# reported once the tree is built. The hook after the tree also finishes
+# hold repair where the flow's pass stops at its buffer cap. The final hook
+# writes the slack of each corner and the count of unrouted nets for the
+# layout summary.
 export PRE_CTS_TCL = $(REPO_ROOT)/syn/reset_timing.tcl
 export POST_CTS_TCL = $(REPO_ROOT)/syn/cts_post.tcl
 export POST_FINAL_REPORT_TCL = $(REPO_ROOT)/syn/final_post.tcl
