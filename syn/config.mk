@@ -30,16 +30,33 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement
+ifeq ($(UNIT),sfj_lbuf)
+# Its 26,442 port bits, not its cells, set the die of sfj_lbuf. At 45%
+# utilization the die is far too small for them on two pin layers each
+# way, and the 490 um die that they fit gave a clock tree about 450 ps
+# deep, too deep for hold at the inputs. With pins on three layers each way
+# a 170 um die holds 42,638 pin slots and its tree is about 250 ps deep
+# (390 ps on a 300 um die).
+export DIE_AREA = 0 0 170 170
+export CORE_AREA = 2 2 168 168
+else
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
+endif
 export PLACE_DENSITY_LB_ADDON = 0.20
 
 # Pins
 # Units pass whole crossings between them, so several have thousands of
-# port bits. Pins take every track on two layers each way to fit the die.
+# port bits. Pins take every track on two layers each way to fit the die,
+# and on three in sfj_lbuf.
+ifeq ($(UNIT),sfj_lbuf)
+export IO_PLACER_H = M2 M4 M6
+export IO_PLACER_V = M3 M5 M7
+else
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
+endif
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Timing repair
@@ -48,8 +65,10 @@ export SETUP_SLACK_MARGIN = 0
 
 # Hooks
 # The reset is timed from clock-tree synthesis on, and its paths are
-# reported once the tree is built. The final hook writes the slack of each
-# corner and the count of unrouted nets for the layout summary.
+# reported once the tree is built. The hook after the tree also finishes
+# hold repair where the flow's pass stops at its buffer cap. The final hook
+# writes the slack of each corner and the count of unrouted nets for the
+# layout summary.
 export PRE_CTS_TCL = $(REPO_ROOT)/syn/reset_timing.tcl
 export POST_CTS_TCL = $(REPO_ROOT)/syn/cts_post.tcl
 export POST_FINAL_REPORT_TCL = $(REPO_ROOT)/syn/final_post.tcl
