@@ -45,3 +45,15 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # Timing repair
 export HOLD_SLACK_MARGIN = 10
 export SETUP_SLACK_MARGIN = 0
+
+# Per-unit settings
+# Each block below serves one unit and gives its reason.
+
+# sfj_win has 27,530 port bits, which is more than the 22,000 or so pin slots
+# of a die at the utilization above. The die is set by the pins instead, at
+# 216 um a side, which gives 31,260 slots and leaves the cells at about 22%.
+ifeq ($(UNIT),sfj_win)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 216 216
+export CORE_AREA = 2 2 214 214
+endif
