@@ -65,3 +65,17 @@ export CORE_UTILIZATION =
 export DIE_AREA = 0 0 216 216
 export CORE_AREA = 2 2 214 214
 endif
+
+# sfj_win and sfj_cal register most of their inputs directly, and their clock
+# trees of 16,000 to 18,000 sinks are about 260 ps deep at the slow corner,
+# far more than the 104 ps minimum input delay. Hold repair then pads
+# thousands of input paths. The platform's hold buffers HB1xp67 to HB4xp67
+# are let back in for it, because with the two-stage buffers alone the
+# repair stops at its buffer limit with hold still failing. The list below is
+# the platform's own, with its xp pattern split by first letter so that it
+# leaves out the HB cells alone. The platform file sets the list after this
+# one, so it is given as an override.
+ifneq ($(filter sfj_win sfj_cal,$(UNIT)),)
+override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* \
+	I*xp*_ASAP7* M*xp*_ASAP7* N*xp*_ASAP7* O*xp*_ASAP7* X*xp*_ASAP7* SDF* ICG*
+endif
