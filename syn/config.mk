@@ -64,6 +64,7 @@ ifeq ($(UNIT),sfj_win)
 export CORE_UTILIZATION =
 export DIE_AREA = 0 0 216 216
 export CORE_AREA = 2 2 214 214
+export PRE_IO_PLACEMENT_TCL = $(REPO_ROOT)/syn/sfj_win_pins.tcl
 endif
 
 # sfj_win and sfj_cal register most of their inputs directly, and their clock
@@ -78,4 +79,11 @@ endif
 ifneq ($(filter sfj_win sfj_cal,$(UNIT)),)
 override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* \
 	I*xp*_ASAP7* M*xp*_ASAP7* N*xp*_ASAP7* O*xp*_ASAP7* X*xp*_ASAP7* SDF* ICG*
+endif
+
+# In sfj_win the 11,265 input registers that miss hold after the clock tree
+# need more hold buffers than the repair of that step may add, so a hook
+# finishes the repair with no cap and then reports the reset paths.
+ifeq ($(UNIT),sfj_win)
+export POST_CTS_TCL = $(REPO_ROOT)/syn/cts_post_hold.tcl
 endif
