@@ -87,22 +87,15 @@ export PRE_IO_PLACEMENT_TCL = $(REPO_ROOT)/syn/sfj_win_pins.tcl
 endif
 
 # sfj_win and sfj_cal register most of their inputs directly, and their clock
-# trees of 16,000 to 18,000 sinks are about 260 ps deep at the slow corner,
-# far more than the 104 ps minimum input delay. Hold repair then pads
+# trees of 16,000 to 18,000 sinks are about 260 ps to 290 ps deep at the slow
+# corner, far more than the 104 ps minimum input delay. Hold repair then pads
 # thousands of input paths. The platform's hold buffers HB1xp67 to HB4xp67
-# are let back in for it, because with the two-stage buffers alone the
-# repair stops at its buffer limit with hold still failing. The list below is
-# the platform's own, with its xp pattern split by first letter so that it
-# leaves out the HB cells alone. The platform file sets the list after this
-# one, so it is given as an override.
+# are let back in for it, because they need about a third as many cells as
+# the two-stage buffers (12,867 against 39,181 in sfj_cal after the clock
+# tree). The list below is the platform's own, with its xp pattern split by
+# first letter so that it leaves out the HB cells alone. The platform file
+# sets the list after this one, so it is given as an override.
 ifneq ($(filter sfj_win sfj_cal,$(UNIT)),)
 override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* \
 	I*xp*_ASAP7* M*xp*_ASAP7* N*xp*_ASAP7* O*xp*_ASAP7* X*xp*_ASAP7* SDF* ICG*
-endif
-
-# In sfj_win the 11,265 input registers that miss hold after the clock tree
-# need more hold buffers than the repair of that step may add, so a hook
-# finishes the repair with no cap and then reports the reset paths.
-ifeq ($(UNIT),sfj_win)
-export POST_CTS_TCL = $(REPO_ROOT)/syn/cts_post_hold.tcl
 endif
