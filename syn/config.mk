@@ -72,3 +72,30 @@ export SETUP_SLACK_MARGIN = 0
 export PRE_CTS_TCL = $(REPO_ROOT)/syn/reset_timing.tcl
 export POST_CTS_TCL = $(REPO_ROOT)/syn/cts_post.tcl
 export POST_FINAL_REPORT_TCL = $(REPO_ROOT)/syn/final_post.tcl
+
+# Per-unit settings
+# Each block below serves one unit and gives its reason.
+
+# sfj_win has 27,530 port bits, which is more than the 22,000 or so pin slots
+# of a die at the utilization above. The die is set by the pins instead, at
+# 216 um a side, which gives 31,260 slots and leaves the cells at about 22%.
+ifeq ($(UNIT),sfj_win)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 216 216
+export CORE_AREA = 2 2 214 214
+export PRE_IO_PLACEMENT_TCL = $(REPO_ROOT)/syn/sfj_win_pins.tcl
+endif
+
+# sfj_win and sfj_cal register most of their inputs directly, and their clock
+# trees of 16,000 to 18,000 sinks are about 260 ps to 290 ps deep at the slow
+# corner, far more than the 104 ps minimum input delay. Hold repair then pads
+# thousands of input paths. The platform's hold buffers HB1xp67 to HB4xp67
+# are let back in for it, because they need about a third as many cells as
+# the two-stage buffers (12,867 against 39,181 in sfj_cal after the clock
+# tree). The list below is the platform's own, with its xp pattern split by
+# first letter so that it leaves out the HB cells alone. The platform file
+# sets the list after this one, so it is given as an override.
+ifneq ($(filter sfj_win sfj_cal,$(UNIT)),)
+override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* \
+	I*xp*_ASAP7* M*xp*_ASAP7* N*xp*_ASAP7* O*xp*_ASAP7* X*xp*_ASAP7* SDF* ICG*
+endif
