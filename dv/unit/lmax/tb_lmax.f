@@ -1,3 +1,4 @@
 -f rtl/sfj_lmax.f
 -f rtl/chk/sfj_lmax_chk.f
+rtl/chk/sfj_lmax_proof_chk.sv
 dv/unit/lmax/tb_lmax.sv
