@@ -459,14 +459,15 @@ Formal proofs
 -------------
 
 SymbiYosys proves, at small sizes, the properties that simulation misses
-most easily in three units: that the compactor loses, duplicates and
+most easily in four units: that the compactor loses, duplicates and
 reorders no candidate, that the timing unit swaps, issues tokens and relocks
-exactly as :doc:`interface` states, and that a lane receiver takes only a
-valid header and delivers zero for a zeroed lane. Each proof has a harness
-in ``dv/formal/<name>/<name>_fv.sv`` that instantiates the unit unchanged,
-constrains its inputs with assumptions and compares it with a model written
-from the specification, using immediate assertions. Yosys reads the
-harnesses with its built-in slang front end.
+exactly as :doc:`interface` states, that a lane receiver takes only a
+valid header and delivers zero for a zeroed lane, and that no two local
+maxima of one size lie within 2 rows and 2 columns of each other. Each
+proof has a harness in ``dv/formal/<name>/<name>_fv.sv`` that instantiates
+the unit unchanged, constrains its inputs with assumptions and compares it
+with a model written from the specification, using immediate assertions.
+Yosys reads the harnesses with its built-in slang front end.
 
 Proofs
 ~~~~~~
@@ -485,12 +486,17 @@ Proof                    Unit                  Kind             Depth    Run tim
 ``ttc``                  ``sfj_ttc``           PDR, unbounded   none     765 s
 ``rx_lane``              ``sfj_rx``            Bounded          40       283 s
 ``sort_merge``           ``sfj_sort_merge``    k-induction      14       57-169 s
+``lmax_spacing``         ``sfj_lmax``          k-induction      8        28-54 s
+``lmax_spacing_reach``   ``sfj_lmax``          Cover            20       61-122 s
 ======================== ===================== ================ ======== ===========
 
 The run times come from one run of ``dv/formal/run_formal.py`` with every
 proof and test bug in parallel, on 8 cores that other jobs loaded to
 between 10 and 20, so they are upper figures. That run took about 17 minutes, and
 ``ttc`` alone took most of it.
+The two ``lmax_spacing`` rows were timed alone, with
+``dv/formal/run_formal.py`` on a proof list of those rows and their test
+bugs, two jobs at a time on the same shared machine.
 
 ``sort_compact`` runs in seven tasks. Each leaves twelve candidate positions
 of one size free and holds the others at zero, because the solver closed no
@@ -556,6 +562,46 @@ the proof also passed, in 262 s, and with a list of 12 the first merge into
 a held list did not finish within 2.5 minutes, so neither runs in
 ``make formal``.
 
+``lmax_spacing`` proves the spacing invariant of :doc:`interface` (Local
+maxima) through the ports of ``sfj_lmax``, at the full key of a 17-bit
+window sum and a 10-bit central ET. The window sums and central ETs of
+size 0, every seed bit and ``rst_n`` are free. The three sizes are
+instances of the one module ``sfj_lmax_size`` with no parameter, which
+share the token, ``s_decide``, ``s_above`` and ``s_below`` and differ only
+in their input slices. Only size 0 is observed, so Yosys drops the other
+two, and because every input of the observed instance is free, the proof
+holds for each size. The harness checks, in every clock after the first
+reset:
+
+* no two candidates of the output group lie within 2 rows and 2 columns;
+* when the output group is group j+1 of the crossing whose group j left in
+  the clock before, no candidate in rows 0 and 1 lies within 2 rows and 2
+  columns of a candidate in rows 2 and 3 of group j.
+
+The link between two groups is taken from the input tokens three and four
+clocks earlier (gvalid set in both, the same crossing number, groups j and
+j+1), not from ``m_tok``. The token at the input is assumed to follow the
+unit timing of :doc:`microarchitecture` (Token):
+
+* a crossing is 12 valid tokens in consecutive clocks, with slots 0 to 11,
+  ``first`` set in slot 0 only, and one crossing number;
+* slots 1 to 10 carry gvalid and groups 0 to 9, and no other token carries
+  gvalid;
+* between crossings, any number of clocks carry no valid token;
+* after a reset, the next valid token is slot 0 of a crossing.
+
+The crossing number of each new crossing is free, so crossings may follow at
+once, after a gap, or with a repeated number, as after a resync or with a
+short orbit. The other token fields are free. The k-induction closes at step
+4, so the proof is unbounded.
+
+``lmax_spacing_reach`` runs the same harness with 3-bit sums and 2-bit
+central ETs, to reach two cases within depth 20: candidates in the last row
+of group j and the first row of group j+1 (step 6), and candidates in the
+same column of row 39 of one crossing and row 0 of the crossing that follows
+at once, which the restart at group 0 allows (step 17). This shows that the
+assumptions leave both boundaries open to the proof.
+
 Proofs that do not close
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -568,11 +614,12 @@ Concurrent twins
 ~~~~~~~~~~~~~~~~
 
 Every proved property is written a second time as concurrent SVA, in
-``rtl/chk/sfj_ttc_proof_chk.sv``, ``sfj_rx_proof_chk.sv`` and
-``sfj_sort_proof_chk.sv``. They are bound to the unit ports, listed in
-``rtl/sfj_chk.f`` and in the unit benches of rx and sort, and so run in
-every top-level and unit test in both simulators. Each twin holds the same
-model as its proof at full size, with these differences:
+``rtl/chk/sfj_ttc_proof_chk.sv``, ``sfj_rx_proof_chk.sv``,
+``sfj_sort_proof_chk.sv`` and ``sfj_lmax_proof_chk.sv``. They are bound to
+the unit ports, listed in ``rtl/sfj_chk.f`` and in the unit benches of rx,
+lmax and sort, and so run in every top-level and unit test in both
+simulators. Each twin holds the same model as its proof at full size, with
+these differences:
 
 * the ttc twin takes ``ORBIT_LEN`` in the clock after each orbit start,
   because the register block can change it at any time;
@@ -582,7 +629,10 @@ model as its proof at full size, with these differences:
 * the bitonic level twin is bound to every level with its parameters, has
   no reset and checks only clocks whose input is known;
 * the merge twin models the list of 12 from the raw 16-slot groups at the
-  port, so it also covers the sorter in front of the merge.
+  port, so it also covers the sorter in front of the merge;
+* the local maxima twin checks all three sizes and holds off while
+  ``rst_n`` is low and in the clock after, where the proof checks every
+  clock after the first reset.
 
 ``dv/formal/twin_bugs.tsv`` lists deliberate test bugs for the twins, each
 applied to a copy of the RTL with a test that must fail on the twin's
@@ -617,6 +667,10 @@ Bug                      Change in the copy                           Proof that
                          the crossing number
 ``merge_tie_incoming``   The incoming entry wins a tie in             ``sort_merge``                 under 60 s
                          ``sfj_sort_merge``
+``lmax_below_dropped``   A neighbour in the group below imposes       ``lmax_spacing``               82 s
+                         nothing in ``sfj_lmax_size``
+``lmax_earlier_dropped`` An earlier neighbour in the same group       ``lmax_spacing``               83 s
+                         imposes nothing in ``sfj_lmax_size``
 ======================== ============================================ ============================== ========
 
 Running the proofs

@@ -152,9 +152,11 @@ These are the misses and gaps as they stand:
   with 12 free candidate positions a task, the timing control unbounded for
   orbit lengths of 1 to 4, one receiver lane bounded at depth 40, and the
   running merge unbounded for a list of 4 with a 2-bit ET and a sorter
-  that is assumed. The whole sorter has no closed proof; it is checked in
-  simulation by the merge's concurrent twin and against a sorted reference
-  in `unit_sort`.
+  that is assumed. The spacing of the local maxima is proved unbounded at
+  the full key for size 0, whose module the other sizes share, and its
+  boundary cases are reached with 3-bit sums and 2-bit central ETs. The
+  whole sorter has no closed proof; it is checked in simulation by the
+  merge's concurrent twin and against a sorted reference in `unit_sort`.
 - `m027` stays waived. Its equivalence proof leaves three bits of the
   output spy memory address unproven, which differ only while that memory
   is not enabled.
