@@ -486,17 +486,21 @@ Proof                    Unit                  Kind             Depth    Run tim
 ``ttc``                  ``sfj_ttc``           PDR, unbounded   none     765 s
 ``rx_lane``              ``sfj_rx``            Bounded          40       283 s
 ``sort_merge``           ``sfj_sort_merge``    k-induction      14       57-169 s
-``lmax_spacing``         ``sfj_lmax``          k-induction      8        28-54 s
-``lmax_spacing_reach``   ``sfj_lmax``          Cover            20       61-122 s
+``lmax_spacing``         ``sfj_lmax``          k-induction      8        52-173 s
+``lmax_spacing_reach``   ``sfj_lmax``          Cover            20       121-304 s
 ======================== ===================== ================ ======== ===========
 
 The run times come from one run of ``dv/formal/run_formal.py`` with every
 proof and test bug in parallel, on 8 cores that other jobs loaded to
 between 10 and 20, so they are upper figures. That run took about 17 minutes, and
 ``ttc`` alone took most of it.
-The two ``lmax_spacing`` rows were timed alone, with
+The two ``lmax_spacing`` rows were timed in runs of their own, with
 ``dv/formal/run_formal.py`` on a proof list of those rows and their test
-bugs, two jobs at a time on the same shared machine.
+bugs, two jobs at a time, while other jobs loaded the 8 cores to about 45.
+The solver and Yosys took 30 to 54 s and 66 to 98 s of processor time. In
+one run on the same machine with its memory used up, reading the design
+took 12 minutes, ``lmax_spacing`` took 784 s and the cover task did not
+finish within 900 s.
 
 ``sort_compact`` runs in seven tasks. Each leaves twelve candidate positions
 of one size free and holds the others at zero, because the solver closed no
@@ -595,6 +599,14 @@ once, after a gap, or with a repeated number, as after a resync or with a
 short orbit. The other token fields are free. The k-induction closes at step
 4, so the proof is unbounded.
 
+Note that both decisions on a pair of positions read one comparison bit, so
+the spacing holds whatever that bit computes, and the proof shows nothing
+about which key wins. Run by hand on a copy whose comparison was replaced by
+an XOR of two key bits, it still passed. Which key wins is checked in
+simulation only, by ``unit_lmax``. Run by hand with the token assumptions
+taken out, the proof also passed, so the present RTL does not rely on the
+timing frame for its spacing.
+
 ``lmax_spacing_reach`` runs the same harness with 3-bit sums and 2-bit
 central ETs, to reach two cases within depth 20: candidates in the last row
 of group j and the first row of group j+1 (step 6), and candidates in the
@@ -632,7 +644,8 @@ these differences:
   port, so it also covers the sorter in front of the merge;
 * the local maxima twin checks all three sizes and holds off while
   ``rst_n`` is low and in the clock after, where the proof checks every
-  clock after the first reset.
+  clock after the first reset. The spacing checks of ``sfj_lmax_chk.sv``
+  stay as they are and link groups by ``m_tok`` instead.
 
 ``dv/formal/twin_bugs.tsv`` lists deliberate test bugs for the twins, each
 applied to a copy of the RTL with a test that must fail on the twin's
@@ -667,9 +680,9 @@ Bug                      Change in the copy                           Proof that
                          the crossing number
 ``merge_tie_incoming``   The incoming entry wins a tie in             ``sort_merge``                 under 60 s
                          ``sfj_sort_merge``
-``lmax_below_dropped``   A neighbour in the group below imposes       ``lmax_spacing``               82 s
+``lmax_below_dropped``   A neighbour in the group below imposes       ``lmax_spacing``               82-345 s
                          nothing in ``sfj_lmax_size``
-``lmax_earlier_dropped`` An earlier neighbour in the same group       ``lmax_spacing``               83 s
+``lmax_earlier_dropped`` An earlier neighbour in the same group       ``lmax_spacing``               83-368 s
                          imposes nothing in ``sfj_lmax_size``
 ======================== ============================================ ============================== ========
 
