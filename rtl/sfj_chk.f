@@ -13,3 +13,4 @@ rtl/chk/sfj_csr_chk.sv
 rtl/chk/sfj_ttc_proof_chk.sv
 rtl/chk/sfj_rx_proof_chk.sv
 rtl/chk/sfj_sort_proof_chk.sv
+-f rtl/chk/sfj_cov.f

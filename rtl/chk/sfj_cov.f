@@ -1,0 +1,8 @@
++incdir+rtl
+rtl/chk/sfj_lmax_cov.sv
+rtl/chk/sfj_sort_cov.sv
+rtl/chk/sfj_pu_cov.sv
+rtl/chk/sfj_cal_cov.sv
+rtl/chk/sfj_halo_cov.sv
+rtl/chk/sfj_tx_cov.sv
+rtl/chk/sfj_ttc_cov.sv
