@@ -132,6 +132,41 @@ def read_exclusions(path, scope):
     return exclusions
 
 
+def read_cover_list(path, plan):
+    """Cover points of the datapath checkers as {name: tests}, each named in the test plan."""
+    points = collections.OrderedDict()
+    with open(plan) as handle:
+        plan_text = handle.read()
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            words = line.split()
+            if len(words) < 2:
+                raise Failure(f"{path}:{number}: expected 'point test [test ...]'")
+            name, tests = words[0], words[1:]
+            if name in points:
+                raise Failure(f"{path}:{number}: {name} is listed twice")
+            if not re.match(r"^sfj_\w+_cov\.u_\w+\.c_\w+$|^sfj_\w+_cov\.c_\w+$", name):
+                raise Failure(f"{path}:{number}: '{name}' is not a checker, size and cover name")
+            if name.split(".")[-1] not in plan_text:
+                raise Failure(f"{path}:{number}: {name.split('.')[-1]} is not in the test plan {plan}")
+            points[name] = tests
+    if not points:
+        raise Failure(f"{path} lists no cover point")
+    return points
+
+
+def cover_name(keys, name):
+    """Name of a cover property: from its bound checker down, or its full place when unbound."""
+    parts = keys.get("h", "").split(".")
+    for index, part in enumerate(parts):
+        if re.match(r"^u_sfj_\w+_cov$", part):
+            return ".".join([part[2:]] + parts[index + 1:])
+    return f"{keys.get('h', '')} {name}:{keys.get('l', '')}"
+
+
 def point_kind(keys):
     kind = keys.get("t")
     if kind is None:
@@ -153,6 +188,9 @@ def main():
     parser.add_argument("--known", default="dv/tests/known_issues.txt")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("--config", default="dv/coverage/coverage.vlt")
+    parser.add_argument("--points", default="dv/coverage/cover_points.txt",
+                        help="cover properties of the datapath checkers and the tests that hit them")
+    parser.add_argument("--plan", default="doc/verification.rst")
     parser.add_argument("--top", default="tb_top")
     parser.add_argument("--filelist", default="dv/tb/tb_sim.f")
     parser.add_argument("--rtl", default="rtl/sfj_top.f")
@@ -184,6 +222,7 @@ def coverage(args):
     scope = read_filelist(args.rtl)
     scope = [name for name in scope if name.endswith((".v", ".sv"))]
     exclusions = read_exclusions(args.exclusions, scope)
+    expected = read_cover_list(args.points, args.plan)
     listed = [test for test in run_tests.parse_tests(args.tests) if "verilator" in test.simulators]
     tests = [test for test in listed if test.top == args.top and test.filelist == args.filelist]
     for test in listed:
@@ -246,15 +285,16 @@ def coverage(args):
     excluded = []
     used = collections.Counter()
     cover = collections.OrderedDict()
+    in_data = set()
     for keys, count, line in points:
         name = os.path.normpath(keys.get("f", ""))
         kind = point_kind(keys)
         if kind is None:
             raise Failure(f"{merged}: point of unknown type: {line.strip()[:120]}")
         if kind in ("user", "covergroup"):
-            label = keys.get("h", "") if kind == "covergroup" else \
-                f"{keys.get('h', '')} {name}:{keys.get('l', '')}"
+            label = keys.get("h", "") if kind == "covergroup" else cover_name(keys, name)
             cover[label] = cover.get(label, 0) + count
+            in_data.add(label)
             continue
         if name not in scope or kind not in KINDS:
             continue
@@ -341,8 +381,38 @@ def coverage(args):
         raise Failure("some passing runs print no cover lines")
     if not cover:
         raise Failure("no cover point in the coverage data or the run logs")
+    # Every listed datapath point must be in the data, and every one found listed
+    missing = [point for point in expected if point not in cover]
+    if missing:
+        raise Failure(f"{len(missing)} cover points of {args.points} are not in the coverage data: "
+                      + ", ".join(missing))
+    unlisted = sorted(label for label in in_data if label not in expected)
+    if unlisted:
+        raise Failure(f"cover points in the data but not in {args.points}: {', '.join(unlisted)}")
+
+    # Each listed test must hit its point in its own run
+    names = {test.name for test in run_tests.parse_tests(args.tests)}
+    by_run = {}
+    for name in passed:
+        by_run[name] = collections.Counter()
+        for keys, count, _ in read_points(found[name][0]):
+            if point_kind(keys) == "user":
+                by_run[name][cover_name(keys, os.path.normpath(keys.get("f", "")))] += count
+    unchecked = set()
+    for point, point_tests in expected.items():
+        for test in point_tests:
+            if test not in names:
+                raise Failure(f"{args.points}: {point} names {test}, which is not in {args.tests}")
+            if test not in by_run:
+                unchecked.add(test)
+            elif not by_run[test][point]:
+                raise Failure(f"{args.points}: {test} is listed for {point} but does not hit it")
+    for test in sorted(unchecked):
+        say(f"coverage: {test} did not pass here, so its listed cover points were not checked")
+
     unmet = [label for label, count in cover.items() if not count]
-    report.append(f"cover points: {len(cover) - len(unmet)} of {len(cover)} hit"
+    report.append(f"cover points: {len(cover) - len(unmet)} of {len(cover)} hit, "
+                  f"{len(expected)} of them in the datapath checkers"
                   + (f", never hit: {', '.join(unmet)}" if unmet else ""))
     with open(os.path.join(args.out, "cover_points.txt"), "w") as handle:
         for label, count in cover.items():

@@ -165,7 +165,7 @@ def build_key(test):
 # Sources that a Verilator run depends on, besides its own line of the test list
 DIGEST_FOLDERS = ("rtl", "dv", "include")
 DIGEST_SKIPPED = ("dv/tests/tests.txt", "dv/tests/known_issues.txt", "dv/coverage/exclusions.txt",
-                  "dv/formal", "dv/mutants")
+                  "dv/coverage/cover_points.txt", "dv/formal", "dv/mutants")
 digest_lock = threading.Lock()
 digest_cache = {}
 

@@ -7,5 +7,9 @@
 coverage_off -file "rtl/lmax/sfj_lmax_size.v" -lines 40-139
 
 // The bound checkers, the macro models and the testbench are not measured
+// coverage_off removes only the line, branch and toggle counters. The cover
+// properties of the checkers in rtl/chk/sfj_cov.f are still counted by
+// --coverage-user, as seen in Verilator 5.052, and make coverage fails if
+// any of them is missing from the data.
 coverage_off -file "rtl/chk/*"
 coverage_off -file "dv/*"
