@@ -9,8 +9,10 @@ Scenarios and their named seeds:
   random           2  random physics and configuration, lane skews 0 to 6
                       changing from crossing to crossing (K, default 2000)
   full_occupancy   3  every crossing busy, constant skews (K, default 10000)
-  lone_tower       4  lone towers, one candidate at the tower at every size
-  compact_jet      5  3x3 and 2x2 jets, one candidate at the peak
+  lone_tower       4  lone towers, one candidate at the tower at every size,
+                      twelve candidates in one group
+  compact_jet      5  3x3 and 2x2 jets, one candidate at the peak, a jet of
+                      unsaturated towers whose calibrated ET overflows
   plateau          6  flat blocks of equal towers, one candidate each
   eta_edge         7  jets on rows 0, 1, 38 and 39 over pileup, PU_CAP 5, seeds 20
   core_halo        8  jets on columns 5, 6, 21 and 22, saturated towers in the halo
@@ -468,13 +470,28 @@ def scenario_lone_tower(sc, crossings):
     for row, col in [(3, 8), (3, 14), (3, 20), (12, 11), (25, 17), (33, 6)]:
         et[row, col] = 800
     cases.append((pack(et), "six lone towers of 800 far apart"))
+
+    # Twelve candidates in rows 4 and 7, six more in rows 28 and 31
+    et = empty()
+    for row in (4, 7):
+        for col in range(6, 22, 3):
+            et[row, col] = 500 + 10 * col + row
+    for col in range(6, 22, 3):
+        et[28 + 3 * (col % 2), col] = 400
+    cases.append((pack(et), "twelve lone towers in one group and six in another"))
+
+    # Equal towers on two rows of one group
+    et = empty()
+    et[21, 8] = 600
+    et[22, 16] = 600
+    cases.append((pack(et), "lone towers of 600 at (21,8) and (22,16)"))
     _directed(sc, SEEDS["lone_tower"], cases)
 
 
 def scenario_compact_jet(sc, crossings):
     cases = []
     for row, col, centre, ring in [(20, 12, 400, 100), (20, 12, 1023, 1023), (0, 10, 300, 80), (39, 18, 300, 80),
-                                   (15, 6, 250, 60), (15, 21, 250, 60), (8, 14, 120, 119)]:
+                                   (15, 6, 250, 60), (15, 21, 250, 60), (8, 14, 120, 119), (20, 12, 1010, 1000)]:
         et = empty()
         compact_jet(et, row, col, centre, ring)
         cases.append((pack(et), f"3x3 jet centre {centre} ring {ring} at ({row},{col})"))
