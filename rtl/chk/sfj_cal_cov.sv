@@ -1,7 +1,11 @@
 // Calibration cover points
 `include "sfj_defs.vh"
 
-module sfj_cal_cov_size (
+// SIZE only keeps the three instances apart, because Verilator merges the
+// cover points of instances with equal parameters
+module sfj_cal_cov_size #(
+    parameter int SIZE = 0
+) (
     input logic                                clk,
     input logic                                rst_n,
     input logic [                `SFJ_TOK_W-1:0] s_tok,
@@ -10,6 +14,10 @@ module sfj_cal_cov_size (
     input logic [                `SFJ_TOK_W-1:0] m_tok,
     input logic [  `SFJ_SLOTS*`SFJ_JET_W-1:0]    m_jet
 );
+
+  if ((SIZE < 0) || (SIZE >= `SFJ_SIZES)) begin : g_size_check
+    $error("SIZE %0d is not a window size", SIZE);
+  end
 
   localparam int SLOTS = `SFJ_SLOTS;
   localparam int PS_W = `SFJ_PS_W;
@@ -150,7 +158,9 @@ module sfj_cal_cov (
     else if (s_tok[`SFJ_TOK_VALID] && s_tok[`SFJ_TOK_FIRST] && s_tok[`SFJ_TOK_SWAP]) edge_reg <= s_cfg_edge;
   end
 
-  sfj_cal_cov_size u_5x5 (
+  sfj_cal_cov_size #(
+      .SIZE(0)
+  ) u_5x5 (
       .clk      (clk),
       .rst_n    (rst_n),
       .s_tok    (s_tok),
@@ -160,7 +170,9 @@ module sfj_cal_cov (
       .m_jet    (m_jet[0*JETS+:JETS])
   );
 
-  sfj_cal_cov_size u_7x7 (
+  sfj_cal_cov_size #(
+      .SIZE(1)
+  ) u_7x7 (
       .clk      (clk),
       .rst_n    (rst_n),
       .s_tok    (s_tok),
@@ -170,7 +182,9 @@ module sfj_cal_cov (
       .m_jet    (m_jet[1*JETS+:JETS])
   );
 
-  sfj_cal_cov_size u_9x9 (
+  sfj_cal_cov_size #(
+      .SIZE(2)
+  ) u_9x9 (
       .clk      (clk),
       .rst_n    (rst_n),
       .s_tok    (s_tok),

@@ -1,12 +1,20 @@
 // Pileup cover points
 `include "sfj_defs.vh"
 
-module sfj_pu_cov_size (
+// SIZE only keeps the three instances apart, because Verilator merges the
+// cover points of instances with equal parameters
+module sfj_pu_cov_size #(
+    parameter int SIZE = 0
+) (
     input logic                             clk,
     input logic                             rst_n,
     input logic [             `SFJ_TOK_W-1:0] m_tok,
     input logic [`SFJ_SLOTS*`SFJ_PS_W-1:0]    m_slot
 );
+
+  if ((SIZE < 0) || (SIZE >= `SFJ_SIZES)) begin : g_size_check
+    $error("SIZE %0d is not a window size", SIZE);
+  end
 
   localparam int SLOTS = `SFJ_SLOTS;
   localparam int PS_W = `SFJ_PS_W;
@@ -41,21 +49,27 @@ module sfj_pu_cov (
 
   localparam int SLOTS = `SFJ_SLOTS * `SFJ_PS_W;
 
-  sfj_pu_cov_size u_5x5 (
+  sfj_pu_cov_size #(
+      .SIZE(0)
+  ) u_5x5 (
       .clk   (clk),
       .rst_n (rst_n),
       .m_tok (m_tok),
       .m_slot(m_slot[0*SLOTS+:SLOTS])
   );
 
-  sfj_pu_cov_size u_7x7 (
+  sfj_pu_cov_size #(
+      .SIZE(1)
+  ) u_7x7 (
       .clk   (clk),
       .rst_n (rst_n),
       .m_tok (m_tok),
       .m_slot(m_slot[1*SLOTS+:SLOTS])
   );
 
-  sfj_pu_cov_size u_9x9 (
+  sfj_pu_cov_size #(
+      .SIZE(2)
+  ) u_9x9 (
       .clk   (clk),
       .rst_n (rst_n),
       .m_tok (m_tok),

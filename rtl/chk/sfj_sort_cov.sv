@@ -1,12 +1,20 @@
 // Compactor and merge cover points
 `include "sfj_defs.vh"
 
-module sfj_sort_compact_cov_size (
+// SIZE only keeps the three instances apart, because Verilator merges the
+// cover points of instances with equal parameters
+module sfj_sort_compact_cov_size #(
+    parameter int SIZE = 0
+) (
     input logic                       clk,
     input logic                       rst_n,
     input logic [   `SFJ_TOK_W-1:0]   s_tok,
     input logic [`SFJ_GROUP_CORE-1:0] s_cand
 );
+
+  if ((SIZE < 0) || (SIZE >= `SFJ_SIZES)) begin : g_size_check
+    $error("SIZE %0d is not a window size", SIZE);
+  end
 
   localparam int LIST = `SFJ_LIST;
   localparam int GROUPS = `SFJ_GROUPS;
@@ -42,21 +50,27 @@ module sfj_sort_compact_cov (
 
   localparam int CORE = `SFJ_GROUP_CORE;
 
-  sfj_sort_compact_cov_size u_5x5 (
+  sfj_sort_compact_cov_size #(
+      .SIZE(0)
+  ) u_5x5 (
       .clk   (clk),
       .rst_n (rst_n),
       .s_tok (s_tok),
       .s_cand(s_cand[0*CORE+:CORE])
   );
 
-  sfj_sort_compact_cov_size u_7x7 (
+  sfj_sort_compact_cov_size #(
+      .SIZE(1)
+  ) u_7x7 (
       .clk   (clk),
       .rst_n (rst_n),
       .s_tok (s_tok),
       .s_cand(s_cand[1*CORE+:CORE])
   );
 
-  sfj_sort_compact_cov_size u_9x9 (
+  sfj_sort_compact_cov_size #(
+      .SIZE(2)
+  ) u_9x9 (
       .clk   (clk),
       .rst_n (rst_n),
       .s_tok (s_tok),
@@ -65,13 +79,21 @@ module sfj_sort_compact_cov (
 
 endmodule
 
-module sfj_sort_merge_cov_size (
+// SIZE only keeps the three instances apart, because Verilator merges the
+// cover points of instances with equal parameters
+module sfj_sort_merge_cov_size #(
+    parameter int SIZE = 0
+) (
     input logic                                clk,
     input logic                                rst_n,
     input logic [ `SFJ_SLOTS*`SFJ_JET_W-1:0]     s_jet,
     input logic [                `SFJ_TOK_W-1:0] m_tok,
     input logic [  `SFJ_LIST*`SFJ_JET_W-1:0]     m_list
 );
+
+  if ((SIZE < 0) || (SIZE >= `SFJ_SIZES)) begin : g_size_check
+    $error("SIZE %0d is not a window size", SIZE);
+  end
 
   localparam int SLOTS = `SFJ_SLOTS;
   localparam int LIST = `SFJ_LIST;
@@ -170,7 +192,9 @@ module sfj_sort_merge_cov (
   localparam int JETS = `SFJ_SLOTS * `SFJ_JET_W;
   localparam int LIST = `SFJ_LIST * `SFJ_JET_W;
 
-  sfj_sort_merge_cov_size u_5x5 (
+  sfj_sort_merge_cov_size #(
+      .SIZE(0)
+  ) u_5x5 (
       .clk   (clk),
       .rst_n (rst_n),
       .s_jet (s_jet[0*JETS+:JETS]),
@@ -178,7 +202,9 @@ module sfj_sort_merge_cov (
       .m_list(m_list[0*LIST+:LIST])
   );
 
-  sfj_sort_merge_cov_size u_7x7 (
+  sfj_sort_merge_cov_size #(
+      .SIZE(1)
+  ) u_7x7 (
       .clk   (clk),
       .rst_n (rst_n),
       .s_jet (s_jet[1*JETS+:JETS]),
@@ -186,7 +212,9 @@ module sfj_sort_merge_cov (
       .m_list(m_list[1*LIST+:LIST])
   );
 
-  sfj_sort_merge_cov_size u_9x9 (
+  sfj_sort_merge_cov_size #(
+      .SIZE(2)
+  ) u_9x9 (
       .clk   (clk),
       .rst_n (rst_n),
       .s_jet (s_jet[2*JETS+:JETS]),
