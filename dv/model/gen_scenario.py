@@ -544,7 +544,7 @@ def scenario_core_halo(sc, crossings):
         et = empty()
         et[20, col] = 1023
         cases.append((pack(et), f"saturated tower alone at halo column {col}"))
-    for halo, core in ((2, 6), (25, 21), (3, 7)):
+    for halo, core in ((2, 6), (25, 21), (3, 7), (5, 7)):
         et = empty()
         et[20, halo] = 1023
         compact_jet(et, 20, core, 200, 40)
