@@ -135,6 +135,9 @@ def read_exclusions(path, scope):
 def read_cover_list(path, plan):
     """Cover points of the datapath checkers as {name: tests}, each named in the test plan."""
     points = collections.OrderedDict()
+    for needed in (path, plan):
+        if not os.path.exists(needed):
+            raise Failure(f"{needed} is missing")
     with open(plan) as handle:
         plan_text = handle.read()
     with open(path) as handle:
