@@ -236,6 +236,26 @@ Scenario                Content
 
 The ``review_*`` event files are also kept in ``dv/tests/cases``.
 
+Corner cases
+------------
+
+``corner_cases.py EVENTS`` runs the model on an event file and lists, for
+each window size, the datapath corner cases that the model's candidates
+contain: a row group of 12 candidates, ties in calibrated ET and where
+they fall in the list, plateaus, seed-gated neighbours at the η edges,
+rows 0 and 39 and columns 6 and 21, pileup above the window sum, each ET
+and η bin, calibration overflow, count and sum thresholds, the suspect
+reach of a single bad-CRC column and saturated towers in the halo. It also
+finds a swap on a crossing with a bad CRC and a pending swap held by
+``swap_enable`` low. Window sums, pileup and the calibrated quotient are
+computed again from the delivered towers, and a disagreement with the
+model is reported as an error.
+
+The generator runs it after writing the file of a scenario listed in its
+``CORNER_CASES`` table and exits non-zero when a listed case is missing at
+any size, so a change that moves a jet out of its corner fails the test
+before the simulator starts. ``--require CASE`` does the same by hand.
+
 Accuracy
 --------
 

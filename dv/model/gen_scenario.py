@@ -83,6 +83,7 @@ import time
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import corner_cases  # noqa: E402
 import sfj_events  # noqa: E402
 from sfj_events import LANES, ROWS  # noqa: E402
 
@@ -1837,6 +1838,12 @@ SCENARIOS = {
 }
 SEEDS = {name: number for number, name in enumerate(SCENARIOS, 1)}
 
+# Corner cases that the model must find in a scenario, at every window size
+CORNER_CASES = {
+    "swap_badcrc": ["swap on a crossing with a bad CRC"],
+    "swap_enable": ["swap request held by swap_enable low"],
+}
+
 
 def _purposes():
     """One line per scenario, taken from the table in the module docstring."""
@@ -1873,6 +1880,11 @@ def main():
     SCENARIOS[args.scenario](scenario, args.crossings)
     scenario.events.comments.append("checks: " + PURPOSE[args.scenario])
     scenario.write_file(args.out)
+
+    # Confirm the scenario's corner cases in the model
+    if args.scenario in CORNER_CASES and not corner_cases.confirm(args.out, CORNER_CASES[args.scenario]):
+        print(f"gen_scenario: ERROR: {args.scenario} misses a corner case", flush=True)
+        return 1
     return 0
 
 
