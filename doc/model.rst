@@ -232,6 +232,16 @@ Scenario                Content
 ``spy_undefined``       Spy memory bytes that were never written
 ``counters``            Every lane counter of every kind, ``CNT_CLEAR``
 ``counters_saturate``   ``MISM_CNT`` of every lane counting to 65535 and holding
+``list_ties``           12 candidates in a row group, more than 12 in a crossing,
+                        ties in one group and across groups, tied pairs at list
+                        places 12 and 13
+``maxima_edges``        Plateaus, jets on rows 0 and 39 and columns 6 and 21
+                        beside neighbours without a seed, pileup above the sum
+``calib_bins``          Every ET bin in every η bin, every count band, jets on
+                        ``SUM_THR`` and ``CNT_THR``, calibrated ET at 16383, at
+                        16383.5 and above
+``suspect_reach``       Bad CRCs at x-h-2, x+h+2, x-h-3 and x+h+3 for each size,
+                        saturated towers in the halo alone
 ======================= ==========================================================
 
 The ``review_*`` event files are also kept in ``dv/tests/cases``.

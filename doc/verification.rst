@@ -250,6 +250,18 @@ Test                    Seed  Stimulus
 ``review_resync``       24    ``RESYNC`` in slot 4 of crossing 100 under traffic
 ``counters``            30    Every lane counter of every kind, ``CNT_CLEAR``
 ``counters_saturate``   31    ``MISM_CNT`` of every lane counting to 65535 and holding
+``list_ties``           39    12 candidates in row groups 0, 3, 6 and 9, up to 84 in a
+                              crossing, ties in calibrated ET in one group and across
+                              groups, tied pairs at list places 12 and 13
+``maxima_edges``        40    Plateaus of equal keys, jets on rows 0 and 39 beside a
+                              neighbour without a seed, jets on columns 6 and 21,
+                              pileup above the window sum
+``calib_bins``          41    Every ET bin in every η bin, jets in every count band and
+                              on ``SUM_THR`` and ``CNT_THR``, calibrated ET of exactly
+                              16383, of 16383.5 (rounded to even, so saturated) and above
+``suspect_reach``       42    A bad CRC at x-h-2, x+h+2, x-h-3 and x+h+3 of a jet for
+                              each size, saturated towers at halo columns 5 and 22 in
+                              the windows of jets at columns 7 and 20
 ``spy_roundtrip``       25    Capture, then playback in later orbits with idle lanes
 ``spy_trigger_xnum``    26    Trigger on a crossing number, count 8, ring read back
 ``spy_trigger_err``     27    Trigger on the first lane flag, count 8, ring read back
@@ -261,6 +273,46 @@ Test                    Seed  Stimulus
 ``full_occupancy``      3     10,000 consecutive busy crossings, latency target
 ``accuracy``            20    10,000 crossings for the ET accuracy target
 ======================= ===== ============================================================
+
+Corner cases of the datapath
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``list_ties``, ``maxima_edges``, ``calib_bins`` and ``suspect_reach`` place
+jets so that every window size meets the corner cases below, and the
+generator confirms each case in the model's candidates before the
+simulator starts (see the Corner cases section of :doc:`model`). The same
+check confirms that ``swap_badcrc`` swaps on a crossing whose bad-CRC lane
+flags jets suspect and that ``swap_enable`` holds a pending swap at a
+marker with ``swap_enable`` low.
+
+======================================================= ===================
+Case, at each of the three sizes                        Test
+======================================================= ===================
+Row group with 12 candidates, crossing with more than   ``list_ties``
+12, listed jets pushed out by later groups
+Equal calibrated ET across groups and in one group,     ``list_ties``
+by η and by φ, and a tied pair at places 12 and 13
+Plateau with one candidate                              ``maxima_edges``
+Candidate on row 0 or 39 that a neighbour without a     ``maxima_edges``
+seed and with a larger window sum would suppress
+Candidates on rows 0 and 39 and columns 6 and 21        ``maxima_edges``
+Pileup above the window sum                             ``maxima_edges``
+Every ET bin in every η bin                             ``calib_bins``
+Calibrated ET of exactly 16383, of 16383.5 rounded to   ``calib_bins``
+16384 and saturated, and above it
+Jets in every band of the four count thresholds, on a   ``calib_bins``
+threshold, and on both sides of ``SUM_THR``
+Bad CRC at x-h-2 and x+h+2 (suspect) and at x-h-3 and   ``suspect_reach``
+x+h+3 (not suspect)
+Saturated tower in the halo alone flags a core jet      ``suspect_reach``
+======================================================= ===================
+
+Every case is reachable at every size. A row group can hold 12 candidates
+even with 9x9 windows, because neighbours that fail the seed impose
+nothing, so towers three rows or columns apart with nothing between them
+are all candidates whatever their window sums. The tied pairs at places 12
+and 13 use towers whose windows hold no other tower, so their window sums
+and calibrated ET are the same at every size.
 
 Each reset test was run once against a model with a deliberately wrong
 expectation (a cut frame one beat shorter or longer, a spy that stays
@@ -285,15 +337,20 @@ Missing header, slip, zeroing and their flags        ``lane_errors``, ``stuck_to
 Bad CRC and trailer marker flags, counters           ``lane_errors``, ``swap_badcrc``      bad CRCs, trailer markers
 False header on a stuck tower                        ``stuck_tower``                       header markers
 Window sums, clipping at the η edges                 ``eta_edge``, ``random``              model's uniform-filter check
-Local maxima: lone tower, compact jet, plateau       ``lone_tower``, ``compact_jet``,      model's brute-force maxima check
-                                                     ``plateau``, ``review_lone_tower``
-Jets at the η edge over pileup                       ``eta_edge``, ``review_eta_edge``
-Core and halo boundary, saturated halo tower         ``core_halo``
-Pileup above the window sum                          ``pileup_above``
-Suspect reach of a lane error                        ``lane_errors``,
-                                                     ``review_badcrc_reach``
-Calibration, rounding and ET bins                    ``accuracy``, ``random``
-Sort, ties, sums and counts                          every datapath test                   beat comparison
+Local maxima: lone tower, compact jet, plateau       ``lone_tower``, ``compact_jet``,      model's brute-force maxima check,
+                                                     ``plateau``, ``review_lone_tower``,   corner cases
+                                                     ``maxima_edges``
+Jets at the η edge over pileup                       ``eta_edge``, ``review_eta_edge``,    corner cases
+                                                     ``maxima_edges``
+Core and halo boundary, saturated halo tower         ``core_halo``, ``suspect_reach``      corner cases
+Pileup above the window sum                          ``pileup_above``, ``maxima_edges``    corner cases
+Suspect reach of a lane error                        ``lane_errors``,                      corner cases
+                                                     ``review_badcrc_reach``,
+                                                     ``suspect_reach``
+Calibration, rounding and ET bins                    ``accuracy``, ``random``,             corner cases
+                                                     ``calib_bins``
+Sort, ties, sums and counts                          every datapath test, ``list_ties``,   beat comparison, corner cases
+                                                     ``calib_bins``
 Constant latency of 37, nothing lost                 every test, ``full_occupancy``        monitor latency and loss checks
 Back-to-back frames at full rate                     ``full_occupancy``                    frames back to back
 Locking, misplaced and missing markers               ``marker_errors``,                    markers in phase 0-11
@@ -301,7 +358,8 @@ Locking, misplaced and missing markers               ``marker_errors``,         
 Orbit wrap and ``ORBIT_LEN`` changes                 ``orbit_wrap``                        orbit wraps, numbering check
 Resync in every phase, markers in the drain          ``resync``,                           resync writes, relocks
                                                      ``review_resync``
-Configuration swap and ``swap_enable``               ``swap_enable``, ``swap_badcrc``      swap requests, swap_enable changes
+Configuration swap and ``swap_enable``               ``swap_enable``, ``swap_badcrc``      swap requests, swap_enable changes,
+                                                                                           corner cases
 Shadow writes in the busy window                     ``swap_badcrc``                       ``PSLVERR``
 Reset in traffic, access and marker right after      ``reset_mid``, ``reset_frame``        resets in traffic, first-clock
                                                                                            accesses

@@ -73,6 +73,17 @@ Scenarios and their named seeds:
                           in traffic: frames after the relock use the reset
                           configuration and the shadow copy reads its reset
                           values
+  list_ties       39  12 candidates in a row group, more than 12 in a
+                      crossing, equal ET in one group and across groups,
+                      tied pairs at list places 12 and 13
+  maxima_edges    40  plateaus, jets on rows 0 and 39 and columns 6 and 21
+                      beside neighbours without a seed, pileup above the
+                      window sum
+  calib_bins      41  every ET bin in every eta bin, jets in every count
+                      band and on the thresholds, calibrated ET at 16383,
+                      at 16383.5 and above
+  suspect_reach   42  bad CRCs at the farthest column of each size's reach
+                      and one beyond it, saturated towers in the halo alone
 """
 
 import argparse
@@ -1796,6 +1807,154 @@ def scenario_reset_config(sc, crossings):
     align_end(sc, restart)
 
 
+# Datapath corner scenarios
+
+def towers_at(cells, et=None):
+    """ET array with the listed (row, column): value towers."""
+    et = empty() if et is None else et
+    for (row, col), value in cells.items():
+        et[row, col] = value
+    return et
+
+
+LATTICE_ROWS = range(0, ROWS, 3)
+LATTICE_COLS = range(6, 22, 3)
+# Isolated places: no two within 4 rows and 4 columns, so every window holds one tower
+LIST_HIGH = [(0, 6), (0, 11), (0, 16), (0, 21), (5, 6), (5, 11), (5, 16), (5, 21), (10, 6), (10, 11), (10, 16)]
+
+
+def scenario_list_ties(sc, crossings):
+    cases = []
+    et = towers_at({(row, col): 100 for row in LATTICE_ROWS for col in LATTICE_COLS})
+    cases.append((pack(et), "84 towers of 100 three apart: 12 candidates in groups 0, 3, 6 and 9, equal keys"))
+    et = towers_at({(row, col): 60 + 25 * n for n, row in enumerate(LATTICE_ROWS) for col in LATTICE_COLS})
+    cases.append((pack(et), "the lattice rising with the row, so every group pushes listed jets out"))
+
+    # Eleven jets, tied in pairs across groups 0 to 2, above a tied pair that takes places 12 and 13
+    for pair, lower, text in [
+        ([(28, 11), (28, 16)], [(35, 6), (35, 21), (39, 11)], "tie in row 28 at places 12 and 13, lower phi wins"),
+        ([(28, 16), (31, 6)], [(20, 21), (37, 11), (37, 21)],
+         "tie in group 7 at places 12 and 13, lower eta wins over lower phi"),
+        ([(13, 21), (33, 6)], [(20, 11), (38, 16)],
+         "tie between group 3 in the list and group 8 at places 12 and 13, lower eta wins over lower phi"),
+    ]:
+        cells = {place: 500 + 3 * (k % 6) for k, place in enumerate(LIST_HIGH)}
+        cells.update({place: 300 for place in pair})
+        cells.update({place: 200 for place in lower})
+        cases.append((pack(towers_at(cells)), text))
+    _directed(sc, SEEDS["list_ties"], cases)
+
+
+def scenario_maxima_edges(sc, crossings):
+    pairs = [(PU_CAP, 40)] + [(SEED_THR(s), 20) for s in range(3)]
+    cases = []
+
+    # Plateaus of equal keys
+    et = empty()
+    block(et, 19, 11, 3, 3, 100)
+    block(et, 5, 16, 2, 2, 300)
+    block(et, 33, 7, 1, 3, 200)
+    cases.append((pack(et), "plateaus 3x3 of 100, 2x2 of 300 and 1x3 of 200, one candidate each"))
+
+    # Jets on the eta edges and the core columns over one count of pileup
+    et = np.ones((ROWS, LANES), np.int64)
+    towers_at({(0, 12): 200, (39, 19): 200, (0, 21): 150, (39, 6): 150, (20, 6): 150, (10, 21): 150}, et)
+    cases.append((pack(et), "towers on rows 0 and 39 and columns 6 and 21 over 1 count, seed 20"))
+
+    # Pileup above the window sum
+    et = np.full((ROWS, LANES), 35, np.int64)
+    et[12:30, 10:19] = 0
+    towers_at({(20, 14): 20, (16, 12): 25, (25, 16): 22}, et)
+    cases.append((pack(et), "seeds of 20 to 25 in a gap 9 columns wide, towers of 35 below the cap of 40 around"))
+    _directed(sc, SEEDS["maxima_edges"], cases, pairs)
+
+
+CALIB_VALUES = [12, 16, 40, 64, 200, 256, 700, 768]
+CALIB_EDGES = [16, 32, 64, 128, 256, 512, 768]
+# 4064 * 0x810 / 512 is exactly 16383, and 7936 * 0x421 / 512 is 16383.5
+CALIB_LIMIT_COEF = {(9, 7): 0x810, (8, 7): 0x421}
+
+
+def calib_coef(s, eta, et_bin):
+    if (eta, et_bin) in CALIB_LIMIT_COEF:
+        return CALIB_LIMIT_COEF[eta, et_bin]
+    return 0x280 + 0x40 * s + 0x13 * eta + 0x29 * et_bin
+
+
+def calib_et(value, s, eta):
+    """Calibrated ET of a lone tower with no pileup, rounded half to even."""
+    et_bin = sum(edge <= value for edge in CALIB_EDGES)
+    quotient, remainder = divmod(value * calib_coef(s, eta, et_bin), 512)
+    if remainder > 256 or (remainder == 256 and quotient & 1):
+        quotient += 1
+    return quotient
+
+
+def calib_place(eta, slot):
+    return 4 * eta + 1, ((6, 16) if eta % 2 == 0 else (11, 21))[slot]
+
+
+def scenario_calib_bins(sc, crossings):
+    pairs = []
+    for s in range(3):
+        thresholds = [calib_et(40, s, 0), calib_et(256, s, 2), calib_et(768, s, 4), 0x3FFF]
+        pairs += [(SUM_THR(s), calib_et(200, s, 1))] + [(CNT_THR(s, k), thresholds[k]) for k in range(4)]
+        pairs += [(ET_EDGE(s, e), CALIB_EDGES[e]) for e in range(7)]
+        pairs += [(COEF(s, eta, b), calib_coef(s, eta, b)) for eta in range(10) for b in range(8)]
+    cases = []
+
+    # Every ET bin in every eta bin over four crossings, lone towers
+    for k in range(4):
+        cells = {}
+        for eta in range(10):
+            for slot in range(2):
+                cells[calib_place(eta, slot)] = CALIB_VALUES[(eta + 2 * k + slot) % 8]
+        cases.append((pack(towers_at(cells)), f"ET bins {2 * k} and {2 * k + 1} from eta bin 0 up, rotating"))
+
+    # Jets in every count band and at the thresholds, a window of 4064 calibrated to exactly 16383
+    spread = {(1, 6): 12, (1, 16): 40, (5, 11): 200, (5, 21): 16, (9, 6): 256, (9, 16): 64, (13, 11): 500,
+              (17, 6): 768, (17, 16): 900, (21, 11): 300, (25, 6): 150, (29, 21): 600, (33, 6): 700}
+    et = towers_at(spread)
+    compact_jet(et, 38, 16, 456, 451)
+    cases.append((pack(et), "jets in every count band, on SUM_THR and CNT_THR, and a window of 4064 at 16383"))
+
+    # Calibration overflow, without and with saturated towers
+    et = towers_at({(1, 6): 40, (17, 16): 900})
+    compact_jet(et, 38, 16, 457, 451)
+    cases.append((pack(et), "window of 4065 in eta bin 9, one above 16383"))
+    et = empty()
+    compact_jet(et, 33, 16, 888, 881)
+    cases.append((pack(et), "window of 7936 in eta bin 8 at 16383.5, which rounds to even above 16383"))
+    et = empty()
+    block(et, 37, 15, 3, 3, 1023)
+    cases.append((pack(et), "3x3 of saturated towers in eta bin 9"))
+    et = empty()
+    block(et, 20, 10, 3, 3, 1000)
+    cases.append((pack(et), "3x3 of 1000 in eta bin 5"))
+    _directed(sc, SEEDS["calib_bins"], cases, pairs)
+
+
+def scenario_suspect_reach(sc, crossings):
+    cases = []
+    distances = (4, 5, 6, 7)
+    for d in distances:
+        et = empty()
+        compact_jet(et, 10, 13 - d, 300, 60)
+        compact_jet(et, 30, 13 + d, 300, 60)
+        cases.append((pack(et), f"bad CRC on lane 13, jets at (10,{13 - d}) and (30,{13 + d})"))
+
+    # A saturated halo tower beside a jet with a tail away from it, so the jet keeps the larger window sum
+    et = empty()
+    block(et, 19, 6, 3, 3, 50)
+    towers_at({(20, 5): 1023, (20, 7): 300, (20, 9): 60, (20, 10): 30, (20, 11): 15}, et)
+    block(et, 9, 19, 3, 3, 50)
+    towers_at({(10, 22): 1023, (10, 20): 300, (10, 18): 60, (10, 17): 30, (10, 16): 15}, et)
+    cases.append((pack(et), "saturated towers at halo columns 5 and 22 in the windows of jets at 7 and 20"))
+    lock = _directed(sc, SEEDS["suspect_reach"], cases)
+    for k in range(len(distances)):
+        sc.events.crcbad[lock + k, 13] = True
+
+
 SCENARIOS = {
     "basic": scenario_basic,
     "random": scenario_random,
@@ -1835,11 +1994,27 @@ SCENARIOS = {
     "reset_spy": scenario_reset_spy,
     "reset_apb": scenario_reset_apb,
     "reset_config": scenario_reset_config,
+    "list_ties": scenario_list_ties,
+    "maxima_edges": scenario_maxima_edges,
+    "calib_bins": scenario_calib_bins,
+    "suspect_reach": scenario_suspect_reach,
 }
 SEEDS = {name: number for number, name in enumerate(SCENARIOS, 1)}
 
 # Corner cases that the model must find in a scenario, at every window size
 CORNER_CASES = {
+    "list_ties": ["group of 12", "list drops jets", "later group pushes a listed jet out",
+                  "tie across groups, both listed", "tie across groups at places 12 and 13",
+                  "tie in a group by eta", "tie in a group by phi", "tie in a group at places 12 and 13"],
+    "maxima_edges": ["plateau with one candidate", "seed-gated neighbour at an eta edge", "row 0", "row 39",
+                     "column 6", "column 21", "pileup above the window sum"],
+    "calib_bins": [f"ET bin {b}" for b in range(8)] + [f"eta bin {g}" for g in range(10)] + [
+        "every ET bin in every eta bin", "calibrated ET overflow with its flag",
+        "calibrated ET of 16383 without overflow", "overflow by rounding half to even",
+        "counts in every threshold band", "count exactly at a threshold",
+        "sum threshold with jets on both sides", "sum threshold met exactly"],
+    "suspect_reach": ["bad CRC at x-h-2 flags", "bad CRC at x+h+2 flags", "bad CRC at x-h-3 does not flag",
+                      "bad CRC at x+h+3 does not flag", "saturated halo tower flags a core jet"],
     "swap_badcrc": ["swap on a crossing with a bad CRC"],
     "swap_enable": ["swap request held by swap_enable low"],
 }
