@@ -314,6 +314,26 @@ are all candidates whatever their window sums. The tied pairs at places 12
 and 13 use towers whose windows hold no other tower, so their window sums
 and calibrated ET are the same at every size.
 
+Each of these tests was run once in the four-state simulator against
+expected frames from a copy of the model with a deliberately wrong rule,
+and each of those runs failed:
+
+================================================== ===================
+Deliberate test bug in the model copy              Test that failed
+================================================== ===================
+Equal ET goes to the higher column                 ``list_ties``
+Equal ET goes to the lower column before the row   ``list_ties``
+Neighbours without a seed compete                  ``maxima_edges``
+ET bin counts the edges strictly below W           ``calib_bins``
+Counts and sum take ET strictly above a threshold  ``calib_bins``
+Overflow judged on the quotient before rounding    ``calib_bins``
+Suspect reach of x-h-1 to x+h+1                    ``suspect_reach``
+================================================== ===================
+
+The model's own brute-force check of the maxima and lists also stops on
+the first three before the expected file is written, so those runs used a
+copy with that check turned off.
+
 Each reset test was run once against a model with a deliberately wrong
 expectation (a cut frame one beat shorter or longer, a spy that stays
 playing or busy after reset, a cut transfer that still answers, an active
