@@ -323,6 +323,7 @@ Deliberate test bug in the model copy              Test that failed
 ================================================== ===================
 Equal ET goes to the higher column                 ``list_ties``
 Equal ET goes to the lower column before the row   ``list_ties``
+Lists ordered by window sum, not calibrated ET     ``calib_bins``
 Neighbours without a seed compete                  ``maxima_edges``
 ET bin counts the edges strictly below W           ``calib_bins``
 Counts and sum take ET strictly above a threshold  ``calib_bins``
