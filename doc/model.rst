@@ -238,8 +238,9 @@ Scenario                Content
 ``maxima_edges``        Plateaus, jets on rows 0 and 39 and columns 6 and 21
                         beside neighbours without a seed, pileup above the sum
 ``calib_bins``          Every ET bin in every η bin, every count band, jets on
-                        ``SUM_THR`` and ``CNT_THR``, calibrated ET at 16383, at
-                        16383.5 and above
+                        ``SUM_THR`` and ``CNT_THR``, a tie in calibrated ET from
+                        different window sums, calibrated ET at 16383, at 16383.5
+                        and above
 ``suspect_reach``       Bad CRCs at x-h-2, x+h+2, x-h-3 and x+h+3 for each size,
                         saturated towers in the halo alone
 ======================= ==========================================================

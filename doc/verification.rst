@@ -257,8 +257,10 @@ Test                    Seed  Stimulus
                               neighbour without a seed, jets on columns 6 and 21,
                               pileup above the window sum
 ``calib_bins``          41    Every ET bin in every η bin, jets in every count band and
-                              on ``SUM_THR`` and ``CNT_THR``, calibrated ET of exactly
-                              16383, of 16383.5 (rounded to even, so saturated) and above
+                              on ``SUM_THR`` and ``CNT_THR``, equal calibrated ET from
+                              window sums of 180 and 240 at list places 12 and 13,
+                              calibrated ET of exactly 16383, of 16383.5 (rounded to
+                              even, so saturated) and above
 ``suspect_reach``       42    A bad CRC at x-h-2, x+h+2, x-h-3 and x+h+3 of a jet for
                               each size, saturated towers at halo columns 5 and 22 in
                               the windows of jets at columns 7 and 20
@@ -292,6 +294,8 @@ Row group with 12 candidates, crossing with more than   ``list_ties``
 12, listed jets pushed out by later groups
 Equal calibrated ET across groups and in one group,     ``list_ties``
 by η and by φ, and a tied pair at places 12 and 13
+Equal calibrated ET from different window sums, the     ``calib_bins``
+smaller sum at place 12 by its lower η
 Plateau with one candidate                              ``maxima_edges``
 Candidate on row 0 or 39 that a neighbour without a     ``maxima_edges``
 seed and with a larger window sum would suppress

@@ -29,6 +29,7 @@ SIZED_CASES = [
     "tie in a group by eta",
     "tie in a group by phi",
     "tie in a group at places 12 and 13",
+    "tie of different window sums at places 12 and 13",
     "plateau with one candidate",
     "seed-gated neighbour at an eta edge",
     "row 0",
@@ -167,6 +168,9 @@ class Finder:
                 continue
             pair = f"{where}, ET {first['et']}, ({first['row']},{first['x']}) before ({second['row']},{second['x']})"
             boundary = place == LIST_LENGTH - 1
+            if boundary and first["w"] < second["w"]:
+                sums_text = f"{pair}, W {first['w']} and {second['w']}"
+                self.add(s, "tie of different window sums at places 12 and 13", sums_text)
             if first["row"] // GROUP_ROWS != second["row"] // GROUP_ROWS:
                 name = "tie across groups at places 12 and 13" if boundary else "tie across groups, both listed"
                 self.add(s, name, pair)

@@ -80,7 +80,8 @@ Scenarios and their named seeds:
                       beside neighbours without a seed, pileup above the
                       window sum
   calib_bins      41  every ET bin in every eta bin, jets in every count
-                      band and on the thresholds, calibrated ET at 16383,
+                      band and on the thresholds, a tie in calibrated ET
+                      from different window sums, calibrated ET at 16383,
                       at 16383.5 and above
   suspect_reach   42  bad CRCs at the farthest column of each size's reach
                       and one beyond it, saturated towers in the halo alone
@@ -1871,8 +1872,9 @@ def scenario_maxima_edges(sc, crossings):
 
 CALIB_VALUES = [12, 16, 40, 64, 200, 256, 700, 768]
 CALIB_EDGES = [16, 32, 64, 128, 256, 512, 768]
-# 4064 * 0x810 / 512 is exactly 16383, and 7936 * 0x421 / 512 is 16383.5
-CALIB_LIMIT_COEF = {(9, 7): 0x810, (8, 7): 0x421}
+# 4064 * 0x810 / 512 is exactly 16383, and 7936 * 0x421 / 512 is 16383.5.
+# Windows of 180 in eta bin 3 and 240 in eta bin 6 both calibrate to 360.
+CALIB_LIMIT_COEF = {(9, 7): 0x810, (8, 7): 0x421, (3, 4): 0x400, (6, 4): 0x300}
 
 
 def calib_coef(s, eta, et_bin):
@@ -1917,6 +1919,11 @@ def scenario_calib_bins(sc, crossings):
     et = towers_at(spread)
     compact_jet(et, 38, 16, 456, 451)
     cases.append((pack(et), "jets in every count band, on SUM_THR and CNT_THR, and a window of 4064 at 16383"))
+
+    # Equal calibrated ET from different window sums at places 12 and 13, the smaller sum first
+    cells = {calib_place(eta, slot): 700 for eta in (0, 1, 2, 4, 5) for slot in range(2)}
+    cells.update({calib_place(3, 1): 700, calib_place(3, 0): 180, calib_place(6, 0): 240, calib_place(8, 0): 40})
+    cases.append((pack(towers_at(cells)), "windows of 180 in group 3 and 240 in group 6 tied at 360, places 12 and 13"))
 
     # Calibration overflow, without and with saturated towers
     et = towers_at({(1, 6): 40, (17, 16): 900})
@@ -2009,7 +2016,8 @@ CORNER_CASES = {
     "maxima_edges": ["plateau with one candidate", "seed-gated neighbour at an eta edge", "row 0", "row 39",
                      "column 6", "column 21", "pileup above the window sum"],
     "calib_bins": [f"ET bin {b}" for b in range(8)] + [f"eta bin {g}" for g in range(10)] + [
-        "every ET bin in every eta bin", "calibrated ET overflow with its flag",
+        "every ET bin in every eta bin", "tie of different window sums at places 12 and 13",
+        "calibrated ET overflow with its flag",
         "calibrated ET of 16383 without overflow", "overflow by rounding half to even",
         "counts in every threshold band", "count exactly at a threshold",
         "sum threshold with jets on both sides", "sum threshold met exactly"],
