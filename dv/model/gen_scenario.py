@@ -1874,12 +1874,12 @@ CALIB_VALUES = [12, 16, 40, 64, 200, 256, 700, 768]
 CALIB_EDGES = [16, 32, 64, 128, 256, 512, 768]
 # 4064 * 0x810 / 512 is exactly 16383, and 7936 * 0x421 / 512 is 16383.5.
 # Windows of 180 in eta bin 3 and 240 in eta bin 6 both calibrate to 360.
-CALIB_LIMIT_COEF = {(9, 7): 0x810, (8, 7): 0x421, (3, 4): 0x400, (6, 4): 0x300}
+CALIB_FIXED_COEF = {(9, 7): 0x810, (8, 7): 0x421, (3, 4): 0x400, (6, 4): 0x300}
 
 
 def calib_coef(s, eta, et_bin):
-    if (eta, et_bin) in CALIB_LIMIT_COEF:
-        return CALIB_LIMIT_COEF[eta, et_bin]
+    if (eta, et_bin) in CALIB_FIXED_COEF:
+        return CALIB_FIXED_COEF[eta, et_bin]
     return 0x280 + 0x40 * s + 0x13 * eta + 0x29 * et_bin
 
 
