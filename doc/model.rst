@@ -232,9 +232,40 @@ Scenario                Content
 ``spy_undefined``       Spy memory bytes that were never written
 ``counters``            Every lane counter of every kind, ``CNT_CLEAR``
 ``counters_saturate``   ``MISM_CNT`` of every lane counting to 65535 and holding
+``list_ties``           12 candidates in a row group, more than 12 in a crossing,
+                        ties in one group and across groups, tied pairs at list
+                        places 12 and 13
+``maxima_edges``        Plateaus, jets on rows 0 and 39 and columns 6 and 21
+                        beside neighbours without a seed, pileup above the sum
+``calib_bins``          Every ET bin in every η bin, every count band, jets on
+                        ``SUM_THR`` and ``CNT_THR``, a tie in calibrated ET from
+                        different window sums, calibrated ET at 16383, at 16383.5
+                        and above
+``suspect_reach``       Bad CRCs at x-h-2, x+h+2, x-h-3 and x+h+3 for each size,
+                        saturated towers in the halo alone
 ======================= ==========================================================
 
 The ``review_*`` event files are also kept in ``dv/tests/cases``.
+
+Corner cases
+------------
+
+``corner_cases.py EVENTS`` runs the model on an event file and lists, for
+each window size, the datapath corner cases that the model's candidates
+contain: a row group of 12 candidates, ties in calibrated ET and where
+they fall in the list, plateaus, seed-gated neighbours at the η edges,
+rows 0 and 39 and columns 6 and 21, pileup above the window sum, each ET
+and η bin, calibration overflow, count and sum thresholds, the suspect
+reach of a single bad-CRC column and saturated towers in the halo. It also
+finds a swap on a crossing with a bad CRC and a pending swap held by
+``swap_enable`` low. Window sums, pileup and the calibrated quotient are
+computed again from the delivered towers, and a disagreement with the
+model is reported as an error.
+
+The generator runs it after writing the file of a scenario listed in its
+``CORNER_CASES`` table and exits non-zero when a listed case is missing at
+any size, so a change that moves a jet out of its corner fails the test
+before the simulator starts. ``--require CASE`` does the same by hand.
 
 Accuracy
 --------
