@@ -351,11 +351,26 @@ Registers
 ---------
 
 Every register is 32 bits wide. Reads of unused bits return zero. A write
-updates only the bytes whose strobe is set. Registers answer with no wait
-state. An accepted spy memory access completes with exactly two wait
-states, reads and writes alike, because a write reads the 64-bit memory
-row, merges the strobed bytes and writes it back. A refused spy memory
-access completes with no wait state.
+updates only the bytes whose strobe is set.
+
+A register read has one wait state: ``s_apb_pready`` is low in the first
+clock of the access phase and high, with ``s_apb_prdata`` and
+``s_apb_pslverr``, in the second. A register write completes in the first
+clock of its access phase. An accepted spy memory access has exactly two
+wait states, reads and writes alike, because a write reads the 64-bit
+memory row, merges the strobed bytes and writes it back. Every other
+access, including one that ends with PSLVERR, has the wait states of a
+register access in its direction.
+
+=========================================== ===========
+Access                                      Wait states
+=========================================== ===========
+Read of a register or an unmapped address   1
+Write of a register or an unmapped address  0
+Accepted spy memory read or write           2
+Refused spy memory read                     1
+Refused spy memory write                    0
+=========================================== ===========
 
 An access ends with PSLVERR and has no effect, and a read returns zero, in
 these cases:
@@ -385,7 +400,10 @@ Offset      Name             Access Reset        Fields
 ``0x001C``  ``MARKER_ERRORS`` RO    0            15:0 misplaced orbit markers, saturating
 =========== ================ ====== ============ ===========================================
 
-A register read returns the value of the clock of its setup phase.
+A register read returns the value of the clock of its setup phase. This
+holds for status, counters and ``LATENCY`` alike: the word is sampled in
+that clock and held through the wait state, so a change in the wait state
+is not seen.
 ``CROSSING`` gives the crossing number and phase of that clock, and 0 while
 unlocked. ``CTRL`` acts in the clock after the write completes, so with t
 the completion clock of a ``CTRL`` write, a read whose setup phase is in

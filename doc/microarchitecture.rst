@@ -89,17 +89,20 @@ P+8+k, and the receivers take it in place of every deskewed lane word.
 APB timing
 ----------
 
-Register reads answer with no wait state, so the APB port cannot both
-register its inputs on entry and drive ``s_apb_prdata`` from a register.
-The setup phase decides ``s_apb_pready``, ``s_apb_pslverr`` and whether a
-write is accepted, and stores the address, data and strobes. In the access
-phase the read word is selected from the stored address and driven onto
-``s_apb_prdata`` through logic, which is the one output of the block that
-does not come straight from a register. The values it selects are those of
-the setup clock: status is copied into registers in that clock, and the
-counters see their events and clears one clock late. Spy memory accesses
-start from the setup phase and return their word from a register after
-their two wait states.
+The setup phase decides whether a transfer is a write, a register read or
+a spy memory access, decides ``s_apb_pslverr``, and stores the address,
+data and strobes. A write is answered in the first access clock and
+applied at its end. A register read waits one clock: in the first access
+clock the read word is selected from the stored address and registered,
+and in the second it leaves from that register with ``s_apb_pready``. The
+values it selects are those of the setup clock, because status is copied
+into registers in that clock and the counters see their events and clears
+one clock late. Spy memory accesses start from the setup phase and return
+their word from the same register after their two wait states.
+
+``s_apb_pready`` is the AND of its register and ``rst_n``, so that no
+transfer completes while the block is in reset. It is the only output with
+a gate after its register.
 
 Timing control to receivers
 ---------------------------

@@ -60,7 +60,7 @@ replaces an earlier one from its header clock on. Clocks without a frame
 word carry zero. The trailer CRC is computed over words 0 to 10 before
 ``crcbad`` is applied. Clock c means that the design samples the inputs,
 and the testbench samples the outputs, at rising edge c. A generated file
-starts an APB transfer at least 3 clocks after the previous one completes.
+starts an APB transfer at least 2 clocks after the previous one completes.
 
 Expected file
 -------------
@@ -75,9 +75,10 @@ time order, a frame before a response of the same clock:
 
 ``R c data err``
    The next APB transfer completes in clock c. data is ``PRDATA`` in 8 hex
-   digits, or ``xxxxxxxx`` for a write. err is ``PSLVERR``. A spy memory
-   access with its setup phase in clock s completes in s+3 when it is
-   accepted and in s+1 when it is refused.
+   digits, or ``xxxxxxxx`` for a write. err is ``PSLVERR``. A transfer
+   with its setup phase in clock s completes in s+2 when it is a read and
+   in s+1 when it is a write, except an accepted spy memory access, which
+   completes in s+3.
 
 ``C c n b0 ... b(n-1)``
    A frame whose beat 0 is sampled in clock c and that a reset first

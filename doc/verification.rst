@@ -74,8 +74,13 @@ It also checks these rules on its own, without the model:
 * No output is X or Z from the first clock after the initial reset, except
   read data nibbles that the expected file leaves open (unwritten spy
   memory).
-* Registers below ``0x8000`` answer with no wait state, and every word of
-  the spy memories with exactly two.
+* Every access has the wait states that the Registers section of
+  :doc:`interface` gives for its kind: one for a register read, none for a
+  register write, exactly two for an accepted spy memory access, and for a
+  refused one those of a register access in its direction. The monitor
+  decides the kind from the address, the direction and ``PSLVERR``, and
+  counts the register reads with one wait state and the spy memory
+  accesses with two on a ``tb: cover`` line.
 
 A frame cut by the end of the run is not compared.
 
@@ -317,12 +322,12 @@ Unknown values on outputs                            every test in the four-stat
                                                      simulator
 Error counters, clearing and saturation              ``counters``,                          ``PSLVERR``
                                                      ``counters_saturate``
-Spy capture, triggers and playback                   ``spy_roundtrip``,                    spy wait states
+Spy capture, triggers and playback                   ``spy_roundtrip``,                    wait states
                                                      ``spy_trigger_xnum``,
                                                      ``spy_trigger_err``,
                                                      ``spy_orbit_wrap``,
                                                      ``spy_play_stop``
-Spy access rules and undefined contents              ``spy_apb``, ``spy_undefined``        ``PSLVERR``, spy wait states
+Spy access rules and undefined contents              ``spy_apb``, ``spy_undefined``        ``PSLVERR``, wait states
 Two instances on shared halo columns                 none yet                              none
 ==================================================== ===================================== =====================================
 

@@ -120,6 +120,7 @@ SPY_TAG_FIRST = 0x0A10
 SPY_IN_FIRST = 0x8000
 SPY_OUT_FIRST = 0xE000
 SPY_WAIT_STATES = 2
+READ_WAIT_STATES = 1
 SPY_ARM, SPY_STOP, SPY_PLAY_CMD = 1, 2, 4
 SPY_PLAY_COMMIT = 5
 SPY_IDLE, SPY_ARMED, SPY_TRIGGERED, SPY_FROZEN = 0, 1, 2, 3
@@ -892,13 +893,18 @@ class Model:
 
     @staticmethod
     def _wait_states(transfer):
-        return SPY_WAIT_STATES if classify(transfer[2] & 0xFFFC) == "spy memory" else 0
+        if classify(transfer[2] & 0xFFFC) == "spy memory":
+            return SPY_WAIT_STATES
+        return READ_WAIT_STATES if transfer[1] == "R" else 0
 
     def _spy_memory(self, setup, kind, addr, data, strb):
-        # An accepted access takes two wait states and a refused one none
+        # An accepted access takes two wait states, and a refused one those of a register access
         done = setup + 1 + SPY_WAIT_STATES
         if self.spy.busy_at(setup, done, "spy memory access"):
-            self._respond(setup + 1, 0 if kind == "R" else None, 1)
+            if kind == "R":
+                self._respond(setup + 1 + READ_WAIT_STATES, 0, 1)
+            else:
+                self._respond(setup + 1, None, 1)
             return
         place = spy_memory_place(addr)
         if kind == "R":
@@ -933,6 +939,7 @@ class Model:
             self._spy_memory(setup, kind, addr, data, strb)
             return
         if kind == "R":
+            done += READ_WAIT_STATES
             if role is None:
                 self._respond(done, 0, 1)
             elif role == "counter":

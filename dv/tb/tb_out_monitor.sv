@@ -25,6 +25,7 @@ module tb_out_monitor
 );
 
   localparam int PRINT_LIMIT = 40;
+  localparam int READ_WAIT_STATES = 1;
   localparam int HISTORY = 64;
 
   // Expected records
@@ -88,6 +89,8 @@ module tb_out_monitor
   int unsigned cover_relock = 0;
   int unsigned cover_slave_error = 0;
   int unsigned cover_wait_states = 0;
+  int unsigned cover_register_read_waits = 0;
+  int unsigned cover_spy_memory_waits = 0;
   int unsigned cover_first_clock_access = 0;
   int unsigned cover_cut_beat[BEATS] = '{default: 0};
   int unsigned last_frame_clock = 0;
@@ -354,7 +357,7 @@ module tb_out_monitor
     if (psel && penable && pready === 1'b1 && !rst_n) begin
       waits = apb_in_transfer ? clock - apb_setup_clock - 1 : 0;
       if (apb_in_transfer && clock == reset_start
-          && waits == (spy_memory(apb_setup_addr) && !pslverr ? SPY_WAIT_STATES : 0))
+          && waits == (spy_memory(apb_setup_addr) && !pslverr ? SPY_WAIT_STATES : (pwrite ? 0 : READ_WAIT_STATES)))
         $display("tb: clock %0d: transfer set up in clock %0d completed in the first clock of reset",
                  clock, apb_setup_clock);
       else
@@ -373,12 +376,16 @@ module tb_out_monitor
     waits = apb_in_transfer ? clock - apb_setup_clock - 1 : 0;
     if (!apb_in_transfer)
       fail("PREADY completed a transfer that had no setup phase");
-    else if (apb_setup_addr < ADDR_SPY_FIRST && waits != 0)
-      fail($sformatf("register %04h answered with %0d wait states", apb_setup_addr, waits));
-    else if (spy_memory(apb_setup_addr) && !pslverr && waits != SPY_WAIT_STATES)
-      fail($sformatf("spy memory %04h answered with %0d wait states", apb_setup_addr, waits));
-    else if (spy_memory(apb_setup_addr) && pslverr && waits != 0)
-      fail($sformatf("refused spy memory %04h answered with %0d wait states", apb_setup_addr, waits));
+    else if (spy_memory(apb_setup_addr) && !pslverr) begin
+      if (waits != SPY_WAIT_STATES)
+        fail($sformatf("spy memory %s of %04h answered with %0d wait states", kind, apb_setup_addr, waits));
+      else
+        cover_spy_memory_waits++;
+    end else if (waits != (pwrite ? 0 : READ_WAIT_STATES))
+      fail($sformatf("%s%s of %04h answered with %0d wait states", pslverr ? "refused " : "", kind,
+                     apb_setup_addr, waits));
+    else if (!pwrite && !pslverr)
+      cover_register_read_waits++;
     apb_in_transfer = 0;
     if (waits != 0)
       cover_wait_states++;

@@ -557,10 +557,12 @@ module tb_top;
     $display("tb: cover resets in traffic %0d, APB reads %0d, writes %0d, resync writes %0d, swap requests %0d, swap_enable changes %0d",
              cover_reset_mid, cover_apb_read, cover_apb_write, cover_resync_write,
              cover_swap_request, cover_swap_enable_change);
-    $display("tb: cover frames back to back %0d, orbit wraps %0d, relocks %0d, PSLVERR %0d, spy wait states %0d, first-clock accesses after reset %0d, frames cut by reset %0d",
+    $display("tb: cover frames back to back %0d, orbit wraps %0d, relocks %0d, PSLVERR %0d, transfers with wait states %0d, first-clock accesses after reset %0d, frames cut by reset %0d",
              u_monitor.cover_back_to_back, u_monitor.cover_wrap, u_monitor.cover_relock,
              u_monitor.cover_slave_error, u_monitor.cover_wait_states,
              u_monitor.cover_first_clock_access, u_monitor.frames_cut_listed);
+    $display("tb: cover register reads with one wait state %0d, spy memory accesses with two %0d",
+             u_monitor.cover_register_read_waits, u_monitor.cover_spy_memory_waits);
     if (u_monitor.records_consumed != u_monitor.records_total) begin
       $display("ERROR: tb: %0d of %0d expected records consumed", u_monitor.records_consumed,
                u_monitor.records_total);

@@ -9,9 +9,13 @@ module sfj_csr_chk #(
     input logic                        rst_n,
     input logic                        s_apb_psel,
     input logic                        s_apb_penable,
+    input logic                        s_apb_pwrite,
+    input logic [ `SFJ_APB_ADDR_W-1:2] s_apb_paddr,
     input logic                        s_apb_pready,
     input logic                        s_apb_pslverr,
     input logic [                31:0] s_apb_prdata,
+    input logic [                31:0] prdata_reg,
+    input logic [                31:0] read_data,
     input logic                        write_apply,
     input logic                        m_swap_req,
     input logic                        m_resync,
@@ -73,6 +77,56 @@ module sfj_csr_chk #(
   a_wait_states :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
                    s_apb_psel && s_apb_penable && !s_apb_pready |-> ##[1:4] s_apb_pready);
+
+  // Wait states by kind of access
+  // Spy memory words are decoded here from the address alone: input rows
+  // 0 to 95 with words 0 to 41, output rows 0 to 95.
+  wire in_spy_word = s_apb_paddr[15] && s_apb_paddr[14:8] < 7'd96 && s_apb_paddr[7:2] < 6'd42;
+  wire out_spy_word = s_apb_paddr[15:13] == 3'b111 && s_apb_paddr[12:5] < 8'd96;
+  wire spy_word = in_spy_word || out_spy_word;
+  wire setup = s_apb_psel && !s_apb_penable;
+
+  a_read_waits_first_access :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+                   setup && !s_apb_pwrite |=> !s_apb_pready);
+
+  a_register_read_one_wait :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+                   setup && !s_apb_pwrite && !spy_word |=> !s_apb_pready ##1 s_apb_pready);
+
+  a_register_write_no_wait :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+                   setup && s_apb_pwrite && !spy_word |=> s_apb_pready);
+
+  // Count the wait states of the transfer in progress
+  logic [2:0] waits;
+  logic access_write;
+  logic access_spy_word;
+  always_ff @(posedge clk) begin
+    if (setup) begin
+      waits           <= 3'd0;
+      access_write    <= s_apb_pwrite;
+      access_spy_word <= spy_word;
+    end else if (s_apb_psel && s_apb_penable && !s_apb_pready && waits != 3'd7) begin
+      waits <= waits + 3'd1;
+    end
+  end
+
+  a_accepted_spy_word_two_waits :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+                   s_apb_pready && access_spy_word && !s_apb_pslverr |-> waits == 3'd2);
+
+  a_refused_spy_word_waits :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+                   s_apb_pready && access_spy_word && s_apb_pslverr |-> waits == (access_write ? 3'd0 : 3'd1));
+
+  // Read data leaves from a register
+  a_prdata_from_register :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) s_apb_prdata == prdata_reg);
+
+  a_register_read_word_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+                   s_apb_pready && !access_write && !access_spy_word |-> s_apb_prdata == $past(read_data));
 
   // Command pulses
   a_swap_req_pulse :
@@ -151,9 +205,13 @@ bind sfj_csr sfj_csr_chk u_sfj_csr_chk (
     .rst_n         (rst_n),
     .s_apb_psel    (s_apb_psel),
     .s_apb_penable (s_apb_penable),
+    .s_apb_pwrite  (s_apb_pwrite),
+    .s_apb_paddr   (s_apb_paddr[`SFJ_APB_ADDR_W-1:2]),
     .s_apb_pready  (s_apb_pready),
     .s_apb_pslverr (s_apb_pslverr),
     .s_apb_prdata  (s_apb_prdata),
+    .prdata_reg    (prdata_reg),
+    .read_data     (read_data),
     .write_apply   (write_apply),
     .m_swap_req    (m_swap_req),
     .m_resync      (m_resync),

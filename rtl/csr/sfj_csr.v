@@ -85,7 +85,8 @@ module sfj_csr (
   reg [31:0] prdata_reg;
   reg pslverr_reg;
   reg write_ok_reg;
-  reg read_reg;
+  reg read_wait_reg;
+  reg read_error_reg;
   reg [WORD_ADDR_W-1:0] access_addr_reg;
   reg [31:0] wdata_reg;
   reg [3:0] wstrb_reg;
@@ -124,6 +125,7 @@ module sfj_csr (
   wire [31:0] spy_rdata;
   wire spy_mem_done;
   wire [31:0] spy_mem_rdata;
+  wire [31:0] read_data;
 
   wire [WORD_ADDR_W-1:0] word_addr = s_apb_paddr[ADDR_W-1:2];
   wire setup = s_apb_psel & ~s_apb_penable;
@@ -193,16 +195,24 @@ module sfj_csr (
   // refusal come from the spy alone.
   wire mem_start = setup & spy_mem & ~spy_busy;
 
-  // Answer registers in the access phase, memories when their data is back
+  // Answer writes at once, reads a clock later, memories when their data is back
+  // A read waits one clock, so that its word is selected from the stored
+  // address in the first access clock and leaves from prdata_reg.
+  wire read_start = setup & ~s_apb_pwrite & ~mem_start;
+
   always @* begin
     pready_next   = 1'b0;
     pslverr_next  = 1'b0;
     prdata_next   = 32'd0;
     write_ok_next = 1'b0;
-    if (setup && !mem_start) begin
+    if (setup && s_apb_pwrite && !mem_start) begin
       pready_next   = 1'b1;
       pslverr_next  = error;
-      write_ok_next = s_apb_pwrite & ~error;
+      write_ok_next = ~error;
+    end else if (read_wait_reg) begin
+      pready_next  = 1'b1;
+      pslverr_next = read_error_reg;
+      prdata_next  = read_data;
     end else if (spy_mem_done) begin
       pready_next = 1'b1;
       if (!s_apb_pwrite) begin
@@ -217,14 +227,16 @@ module sfj_csr (
       pslverr_reg     <= 1'b0;
       prdata_reg      <= 32'd0;
       write_ok_reg    <= 1'b0;
-      read_reg        <= 1'b0;
+      read_wait_reg   <= 1'b0;
+      read_error_reg  <= 1'b0;
       access_addr_reg <= {WORD_ADDR_W{1'b0}};
     end else begin
       pready_reg      <= pready_next;
       pslverr_reg     <= pslverr_next;
       prdata_reg      <= prdata_next;
       write_ok_reg    <= write_ok_next;
-      read_reg        <= setup & ~s_apb_pwrite;
+      read_wait_reg   <= read_start;
+      read_error_reg  <= read_start & error;
       access_addr_reg <= word_addr;
     end
   end
@@ -259,12 +271,11 @@ module sfj_csr (
     endcase
   end
 
-  // Select the read data in the access phase
-  // A register read is decoded and answered from registers in its access
-  // phase, so PRDATA leaves through this multiplexer rather than from a
-  // register. The values are those of the setup phase, because everything
-  // that can change between the two clocks is read a clock late.
-  wire [31:0] read_data = {32{read_reg}} & (ctrl_rdata | cfg_rdata | cnt_rdata | spy_rdata);
+  // Select the read word in the first access clock
+  // The values are those of the setup clock, because status is copied in
+  // that clock and the counters run a clock late. A refused read is zeroed
+  // here, so no block has to return zero for it.
+  assign read_data = {32{~read_error_reg}} & (ctrl_rdata | cfg_rdata | cnt_rdata | spy_rdata);
 
   // Write ORBIT_LEN
   always @(posedge clk) begin
@@ -374,7 +385,7 @@ module sfj_csr (
   // Gate ready with the reset input so that an access phase in the first
   // reset clock does not complete, because the write it carries is dropped
   assign s_apb_pready  = pready_reg & rst_n;
-  assign s_apb_prdata  = prdata_reg | read_data;
+  assign s_apb_prdata  = prdata_reg;
   assign s_apb_pslverr = pslverr_reg;
   assign m_swap_req    = swap_req_reg;
   assign m_resync      = resync_reg;

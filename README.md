@@ -139,9 +139,6 @@ These are the misses and gaps as they stand:
   none in the last, so their margin is small. Bitonic levels 2 and 3 share
   a clock, which synthesis shows they fit, and every other level has its
   own.
-- `s_apb_prdata` is the one output not driven straight from a register.
-  Register reads answer with no wait state, so the read word is selected in
-  the access phase from the address stored in the setup phase.
 - Only `sfj_cond` and `sfj_ttc` have been laid out. `sfj_lbuf` cannot be
   laid out alone at the shared settings: its 26,442 port bits need a die
   perimeter of 1,692 um, and on a die of that size its inputs miss hold by
