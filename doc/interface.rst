@@ -18,7 +18,8 @@ Ports
 
 All ports are synchronous to the rising edge of ``clk``. Lane words, the
 orbit marker and the swap enable are registered on entry. All outputs are
-driven from registers.
+driven from registers, and ``s_apb_pready`` is also held low in every clock
+in which ``rst_n`` is low.
 
 ==================== ====== ===== ===============================================
 Port                 Width  Dir   Description
@@ -525,18 +526,18 @@ header, crossing and CRC checks. Nothing is recorded during playback.
 Reset
 -----
 
-Reset is synchronous and every output leaves from a register. Let r be
-the first clock in which ``rst_n`` is low. In clock r the outputs still
-show what the block computed before it. From clock r+1 until ``rst_n`` is
-high again, ``m_out_valid``, ``m_out_first`` and ``s_apb_pready`` are low
-and ``m_out_data`` is zero, and while ``rst_n`` is low the block ignores
-lane words and orbit markers. A frame whose beat j is on the pins in clock
-r is cut after that beat: beats 0 to j leave in clocks r-j to r, and no
-later beat of it is sent, so a reset first sampled in beat 11 leaves the
-whole frame. No frame is sent for a crossing whose beat 0 would come after
-clock r. An APB transfer that would complete after clock r ends without a
-response and has no effect. A transfer can still complete in clock r, but
-the reset in the same clock edge overrides what a write would change.
+Reset is synchronous and every output leaves from a register.
+``s_apb_pready`` is low in every clock in which ``rst_n`` is low. Let r be
+the first clock in which ``rst_n`` is low. In clock r the other outputs
+still show what the block computed before it. From clock r+1 until
+``rst_n`` is high again, ``m_out_valid`` and ``m_out_first`` are low and
+``m_out_data`` is zero, and while ``rst_n`` is low the block ignores lane
+words and orbit markers. A frame whose beat j is on the pins in clock r is
+cut after that beat: beats 0 to j leave in clocks r-j to r, and no later
+beat of it is sent, so a reset first sampled in beat 11 leaves the whole
+frame. No frame is sent for a crossing whose beat 0 would come after
+clock r. An APB transfer that would complete in clock r or later ends
+without a response and has no effect.
 
 After reset the block is unlocked, every register holds its
 reset value, the active configuration equals the shadow reset values, and

@@ -154,9 +154,8 @@ Cases the model refuses
 
 The model stops with an error instead of guessing in these cases:
 
-* an APB transfer whose setup phase falls in reset, or whose completion is
-  due in the first clock of a reset (a transfer whose completion would come
-  later in the reset gets no response);
+* an APB transfer whose setup phase falls in reset (a transfer whose
+  completion would come in a reset clock gets no response);
 * an ``ARM`` that would be accepted while locked, unless its setup phase is
   in phase 8, because the first recorded crossing would depend on how the
   block decides it;
@@ -216,7 +215,7 @@ Scenario                Content
 ``reset_mid``           Resets with crossings in flight, first-clock accesses
 ``reset_frame``         Resets first sampled in several beats of an output frame
 ``reset_spy``           Resets while the spy is armed, triggered and playing back
-``reset_apb``           Resets that cut spy memory accesses, idle and in traffic
+``reset_apb``           Resets that cut spy memory accesses and register reads
 ``reset_config``        A reset after a swap, the reset configuration afterwards
 ``registers``           Reset values, strobes, errors, clears meeting events
 ``accuracy``            10,000 crossings for the ET accuracy target

@@ -101,10 +101,10 @@ section of :doc:`interface` this way:
   crossing issued after the next lock, 37 clocks after its nominal trailer.
 * From clock r+1 to the last clock of the reset, ``m_out_valid``,
   ``m_out_first`` and ``s_apb_pready`` are low.
-* A transfer whose completion would come after clock r ends without a
-  response, and the reset undoes its effect. A completion due in clock r
-  itself can still be seen in that clock. The model refuses that case, and
-  the monitor accepts it only with the exact wait states of the address.
+* ``s_apb_pready`` is low in every clock in which ``rst_n`` is low, so a
+  transfer whose completion would come in clock r or later ends without a
+  response, and the reset undoes its effect. The monitor fails on any
+  completion while ``rst_n`` is low.
 
 The model lists a cut frame as a ``C`` record that holds only the beats
 that leave. The monitor compares them bit for bit and also checks the cut
@@ -244,8 +244,9 @@ Test                    Seed  Stimulus
                               each (``SPY_STATUS``, an accepted memory read, a refused
                               ``STOP``) and live lanes after the relock
 ``reset_apb``           37    Spy memory reads and writes whose access phase a reset cuts,
-                              unlocked with idle lanes and under traffic, and an access in
-                              the first clock after each reset
+                              unlocked with idle lanes and under traffic, register reads
+                              cut in their wait state and in their completion clock, and an
+                              access in the first clock after each reset
 ``reset_config``        38    A configuration swapped in at the lock, then a reset in
                               traffic; frames after the relock use the reset configuration
                               and the shadow registers read their reset values

@@ -68,7 +68,9 @@ Scenarios and their named seeds:
                           the first clock after each and live lanes after
   reset_apb           37  spy memory reads and writes whose access phase is
                           cut by a reset, unlocked and idle or under
-                          traffic, and an access in the first clock after
+                          traffic, register reads cut in their wait state
+                          and in their completion clock, and an access in
+                          the first clock after each reset
   reset_config        38  a configuration swapped in at the lock, then a reset
                           in traffic: frames after the relock use the reset
                           configuration and the shadow copy reads its reset
@@ -1738,6 +1740,16 @@ def scenario_reset_apb(sc, crossings):
     restart = grid_reset(sc, setup + 1, 5, "reset in the first access clock of a spy memory write")
     sc.write(restart, SPY_OUT(90, 6), 0x89ABCDEF, 0x9)
     sc.read(restart + 20, SPY_OUT(90, 6))
+
+    # Unlocked and idle: register reads cut in their wait state and in their completion clock
+    setup = sc.clock(9, 4)
+    sc.read(setup, ORBIT_LEN)
+    restart = grid_reset(sc, setup + 1, 1, "one-clock reset in the wait state of a register read")
+    sc.read(restart, CROSSING)
+    setup = sc.clock(12, 3)
+    sc.read(setup, 0x0000)
+    restart = grid_reset(sc, setup + 2, 2, "reset in the clock in which a register read would complete")
+    sc.read(restart, STATUS)
 
     # Locked with traffic
     grid = sc.clock(lock)

@@ -870,18 +870,14 @@ class Model:
     def _cut_by_reset(self, setup):
         """Drop the response of a transfer whose access phase meets a reset.
 
-        PREADY comes from a register, so a completion due in the first reset
-        clock would still be seen there; the model refuses that case. A reset
-        that starts earlier ends the transfer without a response, and the
-        reset undoes its effect.
+        PREADY is low in every clock in which rst_n is low, so a reset that
+        starts in the completion clock or earlier ends the transfer without a
+        response, and the reset undoes its effect.
         """
         done = self.responses[-1][0]
         reset = self._next_reset(setup + 1)
         if reset > done:
             return
-        if reset == done:
-            raise Ambiguous(f"APB transfer set up in clock {setup} is due to complete in clock {done}, "
-                            "the first clock of a reset")
         self.responses.pop()
         position = len(self.responses)
         for pending in (self.deferred, self.spy_deferred):

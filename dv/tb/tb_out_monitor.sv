@@ -352,17 +352,10 @@ module tb_out_monitor
       apb_setup_clock = clock;
       apb_setup_addr = paddr;
     end
-    // Outputs leave from registers, so only the first reset clock can still
-    // show a completion that was due in it
+    // No transfer completes in a clock in which rst_n is low
     if (psel && penable && pready === 1'b1 && !rst_n) begin
-      waits = apb_in_transfer ? clock - apb_setup_clock - 1 : 0;
-      if (apb_in_transfer && clock == reset_start
-          && waits == (spy_memory(apb_setup_addr) && !pslverr ? SPY_WAIT_STATES : (pwrite ? 0 : READ_WAIT_STATES)))
-        $display("tb: clock %0d: transfer set up in clock %0d completed in the first clock of reset",
-                 clock, apb_setup_clock);
-      else
-        fail($sformatf("PREADY completed a transfer of %04h in reset, %0d clocks after its setup",
-                       apb_setup_addr, clock - apb_setup_clock));
+      fail($sformatf("PREADY completed a transfer of %04h in reset, %0d clocks after its setup",
+                     apb_setup_addr, clock - apb_setup_clock));
       apb_in_transfer = 0;
       return;
     end

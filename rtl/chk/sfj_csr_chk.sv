@@ -78,6 +78,9 @@ module sfj_csr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
                    s_apb_psel && s_apb_penable && !s_apb_pready |-> ##[1:4] s_apb_pready);
 
+  a_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_apb_pready);
+
   // Wait states by kind of access
   // Spy memory words are decoded here from the address alone: input rows
   // 0 to 95 with words 0 to 41, output rows 0 to 95.
