@@ -125,11 +125,11 @@ module sfj_csr_chk #(
 
   // Read data leaves from a register
   a_prdata_from_register :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) s_apb_prdata == prdata_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) s_apb_prdata === prdata_reg);
 
   a_register_read_word_held :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-                   s_apb_pready && !access_write && !access_spy_word |-> s_apb_prdata == $past(read_data));
+                   s_apb_pready && !access_write && !access_spy_word |-> s_apb_prdata === $past(read_data));
 
   // Command pulses
   a_swap_req_pulse :
