@@ -84,6 +84,13 @@ It also checks these rules on its own, without the model:
 
 A frame cut by the end of the run is not compared.
 
+``registers`` was run once in the four-state simulator on a copy of the
+design whose register reads answer with no wait state from an unregistered
+read select, a deliberate test bug. It failed on the wait-state check of
+the monitor and on three assertions of the register block checker (the
+first access clock of a read, the single wait state of a register read, and
+read data from its register).
+
 Reset
 ~~~~~
 
