@@ -18,7 +18,8 @@ Ports
 
 All ports are synchronous to the rising edge of ``clk``. Lane words, the
 orbit marker and the swap enable are registered on entry. All outputs are
-driven from registers.
+driven from registers, and ``s_apb_pready`` is also held low in every clock
+in which ``rst_n`` is low.
 
 ==================== ====== ===== ===============================================
 Port                 Width  Dir   Description
@@ -351,11 +352,26 @@ Registers
 ---------
 
 Every register is 32 bits wide. Reads of unused bits return zero. A write
-updates only the bytes whose strobe is set. Registers answer with no wait
-state. An accepted spy memory access completes with exactly two wait
-states, reads and writes alike, because a write reads the 64-bit memory
-row, merges the strobed bytes and writes it back. A refused spy memory
-access completes with no wait state.
+updates only the bytes whose strobe is set.
+
+A register read has one wait state: ``s_apb_pready`` is low in the first
+clock of the access phase and high, with ``s_apb_prdata`` and
+``s_apb_pslverr``, in the second. A register write completes in the first
+clock of its access phase. An accepted spy memory access has exactly two
+wait states, reads and writes alike, because a write reads the 64-bit
+memory row, merges the strobed bytes and writes it back. Every other
+access, including one that ends with PSLVERR, has the wait states of a
+register access in its direction.
+
+=========================================== ===========
+Access                                      Wait states
+=========================================== ===========
+Read of a register or an unmapped address   1
+Write of a register or an unmapped address  0
+Accepted spy memory read or write           2
+Refused spy memory read                     1
+Refused spy memory write                    0
+=========================================== ===========
 
 An access ends with PSLVERR and has no effect, and a read returns zero, in
 these cases:
@@ -385,7 +401,10 @@ Offset      Name             Access Reset        Fields
 ``0x001C``  ``MARKER_ERRORS`` RO    0            15:0 misplaced orbit markers, saturating
 =========== ================ ====== ============ ===========================================
 
-A register read returns the value of the clock of its setup phase.
+A register read returns the value of the clock of its setup phase. This
+holds for status, counters and ``LATENCY`` alike: the word is sampled in
+that clock and held through the wait state, so a change in the wait state
+is not seen.
 ``CROSSING`` gives the crossing number and phase of that clock, and 0 while
 unlocked. ``CTRL`` acts in the clock after the write completes, so with t
 the completion clock of a ``CTRL`` write, a read whose setup phase is in
@@ -507,18 +526,18 @@ header, crossing and CRC checks. Nothing is recorded during playback.
 Reset
 -----
 
-Reset is synchronous and every output leaves from a register. Let r be
-the first clock in which ``rst_n`` is low. In clock r the outputs still
-show what the block computed before it. From clock r+1 until ``rst_n`` is
-high again, ``m_out_valid``, ``m_out_first`` and ``s_apb_pready`` are low
-and ``m_out_data`` is zero, and while ``rst_n`` is low the block ignores
-lane words and orbit markers. A frame whose beat j is on the pins in clock
-r is cut after that beat: beats 0 to j leave in clocks r-j to r, and no
-later beat of it is sent, so a reset first sampled in beat 11 leaves the
-whole frame. No frame is sent for a crossing whose beat 0 would come after
-clock r. An APB transfer that would complete after clock r ends without a
-response and has no effect. A transfer can still complete in clock r, but
-the reset in the same clock edge overrides what a write would change.
+Reset is synchronous and every output leaves from a register.
+``s_apb_pready`` is low in every clock in which ``rst_n`` is low. Let r be
+the first clock in which ``rst_n`` is low. In clock r the other outputs
+still show what the block computed before it. From clock r+1 until
+``rst_n`` is high again, ``m_out_valid`` and ``m_out_first`` are low and
+``m_out_data`` is zero, and while ``rst_n`` is low the block ignores lane
+words and orbit markers. A frame whose beat j is on the pins in clock r is
+cut after that beat: beats 0 to j leave in clocks r-j to r, and no later
+beat of it is sent, so a reset first sampled in beat 11 leaves the whole
+frame. No frame is sent for a crossing whose beat 0 would come after
+clock r. An APB transfer that would complete in clock r or later ends
+without a response and has no effect.
 
 After reset the block is unlocked, every register holds its
 reset value, the active configuration equals the shadow reset values, and

@@ -60,7 +60,7 @@ replaces an earlier one from its header clock on. Clocks without a frame
 word carry zero. The trailer CRC is computed over words 0 to 10 before
 ``crcbad`` is applied. Clock c means that the design samples the inputs,
 and the testbench samples the outputs, at rising edge c. A generated file
-starts an APB transfer at least 3 clocks after the previous one completes.
+starts an APB transfer at least 2 clocks after the previous one completes.
 
 Expected file
 -------------
@@ -75,9 +75,10 @@ time order, a frame before a response of the same clock:
 
 ``R c data err``
    The next APB transfer completes in clock c. data is ``PRDATA`` in 8 hex
-   digits, or ``xxxxxxxx`` for a write. err is ``PSLVERR``. A spy memory
-   access with its setup phase in clock s completes in s+3 when it is
-   accepted and in s+1 when it is refused.
+   digits, or ``xxxxxxxx`` for a write. err is ``PSLVERR``. A transfer
+   with its setup phase in clock s completes in s+2 when it is a read and
+   in s+1 when it is a write, except an accepted spy memory access, which
+   completes in s+3.
 
 ``C c n b0 ... b(n-1)``
    A frame whose beat 0 is sampled in clock c and that a reset first
@@ -153,9 +154,8 @@ Cases the model refuses
 
 The model stops with an error instead of guessing in these cases:
 
-* an APB transfer whose setup phase falls in reset, or whose completion is
-  due in the first clock of a reset (a transfer whose completion would come
-  later in the reset gets no response);
+* an APB transfer whose setup phase falls in reset (a transfer whose
+  completion would come in a reset clock gets no response);
 * an ``ARM`` that would be accepted while locked, unless its setup phase is
   in phase 8, because the first recorded crossing would depend on how the
   block decides it;
@@ -215,7 +215,7 @@ Scenario                Content
 ``reset_mid``           Resets with crossings in flight, first-clock accesses
 ``reset_frame``         Resets first sampled in several beats of an output frame
 ``reset_spy``           Resets while the spy is armed, triggered and playing back
-``reset_apb``           Resets that cut spy memory accesses, idle and in traffic
+``reset_apb``           Resets that cut spy memory accesses and register reads
 ``reset_config``        A reset after a swap, the reset configuration afterwards
 ``registers``           Reset values, strobes, errors, clears meeting events
 ``accuracy``            10,000 crossings for the ET accuracy target

@@ -74,10 +74,22 @@ It also checks these rules on its own, without the model:
 * No output is X or Z from the first clock after the initial reset, except
   read data nibbles that the expected file leaves open (unwritten spy
   memory).
-* Registers below ``0x8000`` answer with no wait state, and every word of
-  the spy memories with exactly two.
+* Every access has the wait states that the Registers section of
+  :doc:`interface` gives for its kind: one for a register read, none for a
+  register write, exactly two for an accepted spy memory access, and for a
+  refused one those of a register access in its direction. The monitor
+  decides the kind from the address, the direction and ``PSLVERR``, and
+  counts the register reads with one wait state and the spy memory
+  accesses with two on a ``tb: cover`` line.
 
 A frame cut by the end of the run is not compared.
+
+``registers`` was run once in the four-state simulator on a copy of the
+design whose register reads answer with no wait state from an unregistered
+read select, a deliberate test bug. It failed on the wait-state check of
+the monitor and on three assertions of the register block checker (the
+first access clock of a read, the single wait state of a register read, and
+read data from its register).
 
 Reset
 ~~~~~
@@ -96,10 +108,10 @@ section of :doc:`interface` this way:
   crossing issued after the next lock, 37 clocks after its nominal trailer.
 * From clock r+1 to the last clock of the reset, ``m_out_valid``,
   ``m_out_first`` and ``s_apb_pready`` are low.
-* A transfer whose completion would come after clock r ends without a
-  response, and the reset undoes its effect. A completion due in clock r
-  itself can still be seen in that clock. The model refuses that case, and
-  the monitor accepts it only with the exact wait states of the address.
+* ``s_apb_pready`` is low in every clock in which ``rst_n`` is low, so a
+  transfer whose completion would come in clock r or later ends without a
+  response, and the reset undoes its effect. The monitor fails on any
+  completion while ``rst_n`` is low.
 
 The model lists a cut frame as a ``C`` record that holds only the beats
 that leave. The monitor compares them bit for bit and also checks the cut
@@ -239,8 +251,9 @@ Test                    Seed  Stimulus
                               each (``SPY_STATUS``, an accepted memory read, a refused
                               ``STOP``) and live lanes after the relock
 ``reset_apb``           37    Spy memory reads and writes whose access phase a reset cuts,
-                              unlocked with idle lanes and under traffic, and an access in
-                              the first clock after each reset
+                              unlocked with idle lanes and under traffic, register reads
+                              cut in their wait state and in their completion clock, and an
+                              access in the first clock after each reset
 ``reset_config``        38    A configuration swapped in at the lock, then a reset in
                               traffic; frames after the relock use the reset configuration
                               and the shadow registers read their reset values
@@ -400,12 +413,12 @@ Unknown values on outputs                            every test in the four-stat
                                                      simulator
 Error counters, clearing and saturation              ``counters``,                          ``PSLVERR``
                                                      ``counters_saturate``
-Spy capture, triggers and playback                   ``spy_roundtrip``,                    spy wait states
+Spy capture, triggers and playback                   ``spy_roundtrip``,                    wait states
                                                      ``spy_trigger_xnum``,
                                                      ``spy_trigger_err``,
                                                      ``spy_orbit_wrap``,
                                                      ``spy_play_stop``
-Spy access rules and undefined contents              ``spy_apb``, ``spy_undefined``        ``PSLVERR``, spy wait states
+Spy access rules and undefined contents              ``spy_apb``, ``spy_undefined``        ``PSLVERR``, wait states
 Two instances on shared halo columns                 none yet                              none
 ==================================================== ===================================== =====================================
 
