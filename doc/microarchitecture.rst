@@ -67,17 +67,17 @@ sat             4        P+15+s          s
 lbuf            1        P+16+s          s-1
 win             2        P+18+s          s-1
 lmax            2        P+20+s          s-2
-sort.compact    2        P+22+s          s-2
-pu (subtract)   1        P+23+s          s-2
-cal             4        P+27+s          s-2
-sort.merge      9 + 2    P+38+s          s-2 (list after merging that group)
-tx              n/a      beat b at P+48+b
+sort.compact    3        P+23+s          s-2
+pu (subtract)   1        P+24+s          s-2
+cal             4        P+28+s          s-2
+sort.merge      9 + 2    P+39+s          s-2 (list after merging that group)
+tx              n/a      beat b at P+49+b
 =============== ======== =============== =====================================
 
-The last group reaches the merged list at P+49 (38 clocks after the nominal
-trailer). tx presents beat 0 at P+48 and reads the lists for beat 2 at
-P+50, so the latency is 37 clocks. The stage depths are the defines
-``SFJ_LAT_*`` in ``sfj_defs.vh``.
+The last group reaches the merged list at P+50 (39 clocks after the nominal
+trailer). tx presents beat 0 at P+49 and reads the lists for beat 2 at
+P+51, so the latency is 38 clocks (``SFJ_LATENCY``). The stage depths are
+the defines ``SFJ_LAT_*`` in ``sfj_defs.vh``.
 
 rx also presents the raw aligned stream on its spy port: beat k of crossing
 n (header k = 0, data 1 to 10, trailer 11) at P+9+k. The per-crossing lane
@@ -120,8 +120,9 @@ Signal          Behaviour
 ``m_rx_flush``  High in the clock of a locking marker only
 =============== ================================================================
 
-The drain after a resync lasts until P+59 of the last issued crossing, so
-the phase runs on while its lane frames and its output are still in flight.
+The drain after a resync lasts until P+60 of the last issued crossing, the
+last beat of its output frame (P+``SFJ_LATENCY``+22), so the phase runs on
+while its lane frames and its output are still in flight.
 The receivers predict their phase decodes one clock ahead, which is why the
 phase must rest at 0 before a lock.
 

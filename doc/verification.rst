@@ -66,7 +66,7 @@ It also checks these rules on its own, without the model:
   layout leaves unused is zero.
 * The monitor follows the timing frame from the pins (locking marker,
   crossing counter with ``ORBIT_LEN``, ``RESYNC`` writes and resets). Every
-  issued crossing must produce a frame whose beat 0 is exactly 37 clocks
+  issued crossing must produce a frame whose beat 0 is exactly 38 clocks
   after the crossing's nominal trailer and carries the crossing's number.
   A crossing without its frame is reported as lost.
 * Crossing numbers of consecutive frames increase by one, or wrap to 0 at an
@@ -93,7 +93,7 @@ section of :doc:`interface` this way:
   leaves the whole frame.
 * Every crossing whose beat 0 would come after clock r is dropped, and its
   frame never appears. The first frame after the reset belongs to a
-  crossing issued after the next lock, 37 clocks after its nominal trailer.
+  crossing issued after the next lock, 38 clocks after its nominal trailer.
 * From clock r+1 to the last clock of the reset, ``m_out_valid``,
   ``m_out_first`` and ``s_apb_pready`` are low.
 * A transfer whose completion would come after clock r ends without a
@@ -294,7 +294,7 @@ Suspect reach of a lane error                        ``lane_errors``,
                                                      ``review_badcrc_reach``
 Calibration, rounding and ET bins                    ``accuracy``, ``random``
 Sort, ties, sums and counts                          every datapath test                   beat comparison
-Constant latency of 37, nothing lost                 every test, ``full_occupancy``        monitor latency and loss checks
+Constant latency of 38, nothing lost                 every test, ``full_occupancy``        monitor latency and loss checks
 Back-to-back frames at full rate                     ``full_occupancy``                    frames back to back
 Locking, misplaced and missing markers               ``marker_errors``,                    markers in phase 0-11
                                                      ``marker_saturate``
@@ -333,7 +333,7 @@ Targets
 line that starts with ``tb: latency``, with the make target that ran it.
 The requirement is a constant latency of at most 40 clocks over 10,000
 consecutive full-occupancy crossings with none lost, and the specification
-fixes it at 37.
+fixes it at 38.
 
 ``accuracy`` checks that the design's frames equal the model's bit for bit.
 The target (calibrated ET within 1 LSB of a double-precision model for 99.9%
@@ -480,9 +480,9 @@ proofs cover every clock.
 ======================== ===================== ================ ======== ===========
 Proof                    Unit                  Kind             Depth    Run time
 ======================== ===================== ================ ======== ===========
-``sort_compact``         ``sfj_sort_compact``  Bounded          3        159-231 s
+``sort_compact``         ``sfj_sort_compact``  Bounded          4        1046-2053 s
 ``sort_bitonic_level``   ``sfj_sort_bitonic``  k-induction      2        3-5 s
-``ttc``                  ``sfj_ttc``           PDR, unbounded   none     765 s
+``ttc``                  ``sfj_ttc``           PDR, unbounded   none     3040 s
 ``rx_lane``              ``sfj_rx``            Bounded          40       283 s
 ``sort_merge``           ``sfj_sort_merge``    k-induction      14       57-169 s
 ======================== ===================== ================ ======== ===========
@@ -490,7 +490,10 @@ Proof                    Unit                  Kind             Depth    Run tim
 The run times come from one run of ``dv/formal/run_formal.py`` with every
 proof and test bug in parallel, on 8 cores that other jobs loaded to
 between 10 and 20, so they are upper figures. That run took about 17 minutes, and
-``ttc`` alone took most of it.
+``ttc`` alone took most of it. The figures of ``sort_compact`` (now three
+clocks deep, so depth 4) and ``ttc`` (drain to P+60) come from a later
+run with three proofs at a time on 8 cores that other jobs loaded to
+between 27 and 48.
 
 ``sort_compact`` runs in seven tasks. Each leaves twelve candidate positions
 of one size free and holds the others at zero, because the solver closed no
@@ -522,7 +525,7 @@ from M+2. A swap happens at a marker that locks, or that is in phase 0 of
 crossing 0 while locked, when ``swap_enable`` is high in that clock and a
 request arrived by that clock, and ``SWAP_BUSY`` is then high from M+2 to
 M+49. A ``RESYNC`` acting in clock t (``s_resync`` at the unit) while
-locked, from M+2 on, ignores markers up to P+59 of the slot that contains
+locked, from M+2 on, ignores markers up to P+60 of the slot that contains
 t, and the next marker relocks. Slot s of every issued crossing leaves as a
 token in P+9+s with its slot, group, crossing number and swap bit, and no
 token leaves otherwise. The harness checks ``m_tok`` (without the spy

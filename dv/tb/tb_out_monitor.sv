@@ -26,6 +26,9 @@ module tb_out_monitor
 
   localparam int PRINT_LIMIT = 40;
   localparam int HISTORY = 64;
+  // Clocks from phase 0 of a crossing to beat 0 and to the last beat of its frame
+  localparam int FIRST_BEAT = 11 + LATENCY;
+  localparam int LAST_BEAT = FIRST_BEAT + BEATS - 1;
 
   // Expected records
   int unsigned expect_frame_clock[$];
@@ -283,7 +286,7 @@ module tb_out_monitor
         reset_start = clock;
         reset_recorded = 1;
         // Crossings whose frame would start after the reset edge are dropped
-        while (issue_clock.size() != 0 && issue_clock[$] + 48 > clock) begin
+        while (issue_clock.size() != 0 && issue_clock[$] + FIRST_BEAT > clock) begin
           void'(issue_clock.pop_back());
           void'(issue_crossing.pop_back());
           void'(issue_after_lock.pop_back());
@@ -312,7 +315,7 @@ module tb_out_monitor
       if (resync_requested && resync_clock == clock) begin
         locked = 0;
         draining = 1;
-        drain_last = clock - phase + 59;
+        drain_last = clock - phase + LAST_BEAT;
       end
     end else if (orbit_marker && !(draining && clock <= drain_last)) begin
       if (ever_locked)
@@ -490,14 +493,14 @@ module tb_out_monitor
 
     // Latency and numbering against the issued crossings
     number = m_out_data[11:0];
-    while (issue_clock.size() != 0 && issue_clock[0] + 48 < clock) begin
+    while (issue_clock.size() != 0 && issue_clock[0] + FIRST_BEAT < clock) begin
       fail($sformatf("crossing %0d issued in clock %0d was lost (no frame in clock %0d)",
-                     issue_crossing[0], issue_clock[0], issue_clock[0] + 48));
+                     issue_crossing[0], issue_clock[0], issue_clock[0] + FIRST_BEAT));
       void'(issue_clock.pop_front());
       void'(issue_crossing.pop_front());
       void'(issue_after_lock.pop_front());
     end
-    if (issue_clock.size() != 0 && issue_clock[0] + 48 == clock) begin
+    if (issue_clock.size() != 0 && issue_clock[0] + FIRST_BEAT == clock) begin
       if (issue_crossing[0] != number)
         fail($sformatf("frame carries crossing %0d, crossing %0d was issued in clock %0d",
                        number, issue_crossing[0], issue_clock[0]));
@@ -666,9 +669,9 @@ module tb_out_monitor
     track_apb();
 
     // Report crossings and records whose clock has passed
-    while (issue_clock.size() != 0 && issue_clock[0] + 48 <= clock) begin
+    while (issue_clock.size() != 0 && issue_clock[0] + FIRST_BEAT <= clock) begin
       fail($sformatf("crossing %0d issued in clock %0d was lost (no frame in clock %0d)",
-                     issue_crossing[0], issue_clock[0], issue_clock[0] + 48));
+                     issue_crossing[0], issue_clock[0], issue_clock[0] + FIRST_BEAT));
       void'(issue_clock.pop_front());
       void'(issue_crossing.pop_front());
       void'(issue_after_lock.pop_front());

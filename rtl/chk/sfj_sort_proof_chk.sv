@@ -25,36 +25,43 @@ module sfj_sort_compact_proof_chk (
   localparam int CS_W = `SFJ_CS_W;
   localparam int SUM_W = `SFJ_SUM_W;
 
+  localparam int LAG = `SFJ_LAT_COMPACT;
+
   // Delay the inputs by the unit latency
-  logic [SIZES*CORE-1:0] cand_q;
-  logic [SIZES*CORE-1:0] cand_qq;
-  logic [SIZES*CORE*SUM_W-1:0] sum_q;
-  logic [SIZES*CORE*SUM_W-1:0] sum_qq;
-  logic [SIZES*CORE-1:0] hsat_q;
-  logic [SIZES*CORE-1:0] hsat_qq;
-  logic [SIZES*CORE-1:0] hbad_q;
-  logic [SIZES*CORE-1:0] hbad_qq;
-  logic [3:0] group_q;
-  logic [3:0] group_qq;
+  logic [SIZES*CORE-1:0] cand_line[LAG];
+  logic [SIZES*CORE*SUM_W-1:0] sum_line[LAG];
+  logic [SIZES*CORE-1:0] hsat_line[LAG];
+  logic [SIZES*CORE-1:0] hbad_line[LAG];
+  logic [3:0] group_line[LAG];
   logic [1:0] warm;
 
   always_ff @(posedge clk) begin
-    cand_q   <= rst_n ? s_cand : '0;
-    cand_qq  <= cand_q;
-    sum_q    <= s_sum;
-    sum_qq   <= sum_q;
-    hsat_q   <= s_hsat;
-    hsat_qq  <= hsat_q;
-    hbad_q   <= s_hbad;
-    hbad_qq  <= hbad_q;
-    group_q  <= s_tok[`SFJ_TOK_GROUP];
-    group_qq <= group_q;
+    cand_line[0]  <= rst_n ? s_cand : '0;
+    sum_line[0]   <= s_sum;
+    hsat_line[0]  <= s_hsat;
+    hbad_line[0]  <= s_hbad;
+    group_line[0] <= s_tok[`SFJ_TOK_GROUP];
+    for (int i = 1; i < LAG; i++) begin
+      cand_line[i]  <= cand_line[i-1];
+      sum_line[i]   <= sum_line[i-1];
+      hsat_line[i]  <= hsat_line[i-1];
+      hbad_line[i]  <= hbad_line[i-1];
+      group_line[i] <= group_line[i-1];
+    end
   end
 
+  wire [SIZES*CORE-1:0] cand_qq = cand_line[LAG-1];
+  wire [SIZES*CORE*SUM_W-1:0] sum_qq = sum_line[LAG-1];
+  wire [SIZES*CORE-1:0] hsat_qq = hsat_line[LAG-1];
+  wire [SIZES*CORE-1:0] hbad_qq = hbad_line[LAG-1];
+  wire [3:0] group_qq = group_line[LAG-1];
+
+  // Count the clocks after a reset up to the unit latency
   always_ff @(posedge clk) begin
     if (!rst_n) warm <= 2'd0;
-    else if (warm != 2'd2) warm <= warm + 2'd1;
+    else if (warm != 2'(LAG)) warm <= warm + 2'd1;
   end
+  wire warm_done = warm == 2'(LAG);
 
   // Build the expected record of a position
   function automatic logic [CS_W-1:0] expected_record(input int size, input int position);
@@ -91,19 +98,19 @@ module sfj_sort_compact_proof_chk (
 
       a_proof_record :
       assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-          (warm == 2'd2) && record[`SFJ_CS_VALID] |->
+          warm_done && record[`SFJ_CS_VALID] |->
           in_group && cand[position] && (record == expected));
 
       a_proof_empty_zero :
       assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-          (warm == 2'd2) && !record[`SFJ_CS_VALID] |-> (record == '0));
+          warm_done && !record[`SFJ_CS_VALID] |-> (record == '0));
 
       if (k > 0) begin : g_order
         wire [CS_W-1:0] previous = slot[(k-1)*CS_W+:CS_W];
 
         a_proof_raster_order :
         assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-            (warm == 2'd2) && record[`SFJ_CS_VALID] |->
+            warm_done && record[`SFJ_CS_VALID] |->
             previous[`SFJ_CS_VALID] && (slot_position[(k-1)*6+:6] < position));
       end
     end
@@ -119,7 +126,7 @@ module sfj_sort_compact_proof_chk (
       end
 
       a_proof_found :
-      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) (warm == 2'd2) && cand[p] |-> found);
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) warm_done && cand[p] |-> found);
     end
   end
 

@@ -31,6 +31,13 @@ module sfj_ttc_proof_chk (
   localparam logic [1:0] RUN = 2'd1;
   localparam logic [1:0] DRAIN = 2'd2;
 
+  // A resync in the slot that starts in clock P ignores markers up to the
+  // last beat of that crossing's frame, P+LATENCY+22, which is phase
+  // IGNORE_PHASE of the IGNORE_CROSSINGS-th crossing after it.
+  localparam int IGNORE_LAST = `SFJ_LATENCY + 22;
+  localparam logic [2:0] IGNORE_CROSSINGS = 3'(IGNORE_LAST / 12);
+  localparam logic [3:0] IGNORE_PHASE = 4'(IGNORE_LAST % 12);
+
   // Timing frame model in pin time
   // mode is the lock state and age counts clocks since the locking marker
   // up to 2. The orbit length is taken in the clock after each orbit start,
@@ -107,10 +114,8 @@ module sfj_ttc_proof_chk (
           end
         end
         default: begin
-          if (phase == 4'd11) begin
-            drain_crossings <= drain_crossings + 3'd1;
-            if (drain_crossings == 3'd4) mode <= ARMED;
-          end
+          if (phase == 4'd11) drain_crossings <= drain_crossings + 3'd1;
+          if ((phase == IGNORE_PHASE) && (drain_crossings == IGNORE_CROSSINGS)) mode <= ARMED;
         end
       endcase
 

@@ -30,8 +30,13 @@ module sfj_pu (
   localparam integer RW = `SFJ_ROW_W;
   localparam integer GROUP_W = 4;
   localparam integer GROUP_ET_W = `SFJ_GROUP_TOWERS * ETW;
-  // Clocks from the cond tap to the row densities, the entry register and sfj_pu_row
-  localparam integer ROW_DEPTH = 6;
+  // Clocks from the cond tap to the row densities: the entry register,
+  // sfj_pu_row and the hold line
+  // The compactor takes SFJ_LAT_COMPACT clocks, and the densities wait
+  // SFJ_LAT_COMPACT-2 clocks in the hold line, so that the pileup of a group
+  // still meets its compacted slots.
+  localparam integer RHO_HOLD = `SFJ_LAT_COMPACT - 2;
+  localparam integer ROW_DEPTH = 6 + RHO_HOLD;
   localparam integer PILES = NS * ROWS;
   localparam integer CEIL_W = UW - FRAC + 1;
   localparam integer SUMW = `SFJ_SUM_W;
@@ -125,12 +130,31 @@ module sfj_pu (
     end
   endgenerate
 
+  // Hold the densities for the compactor's depth
+  wire [ROWS*RHO_W-1:0] rho_held;
+
+  generate
+    if (RHO_HOLD > 0) begin : g_hold
+      reg [ROWS*RHO_W-1:0] rho_hold_reg[0:RHO_HOLD-1];
+      integer k;
+      always @(posedge clk) begin
+        rho_hold_reg[0] <= rho;
+        for (k = 1; k < RHO_HOLD; k = k + 1) begin
+          rho_hold_reg[k] <= rho_hold_reg[k-1];
+        end
+      end
+      assign rho_held = rho_hold_reg[RHO_HOLD-1];
+    end else begin : g_direct
+      assign rho_held = rho;
+    end
+  endgenerate
+
   // Add densities in pairs
   always @(posedge clk) begin
-    pair01_reg <= {1'b0, rho[0+:RHO_W]} + {1'b0, rho[RHO_W+:RHO_W]};
-    pair23_reg <= {1'b0, rho[2*RHO_W+:RHO_W]} + {1'b0, rho[3*RHO_W+:RHO_W]};
-    rho0_reg   <= rho[0+:RHO_W];
-    rho2_reg   <= rho[2*RHO_W+:RHO_W];
+    pair01_reg <= {1'b0, rho_held[0+:RHO_W]} + {1'b0, rho_held[RHO_W+:RHO_W]};
+    pair23_reg <= {1'b0, rho_held[2*RHO_W+:RHO_W]} + {1'b0, rho_held[3*RHO_W+:RHO_W]};
+    rho0_reg   <= rho_held[0+:RHO_W];
+    rho2_reg   <= rho_held[2*RHO_W+:RHO_W];
   end
 
   // Form prefixes within the group

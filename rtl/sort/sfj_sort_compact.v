@@ -31,22 +31,27 @@ module sfj_sort_compact (
   localparam integer CAND_INFO_W = SUM_W + 2;
 
   reg [TOK_W-1:0] tok_reg;
+  reg [TOK_W-1:0] hit_tok_reg;
   reg [TOK_W-1:0] out_tok_reg;
   reg [      3:0] group_reg;
+  reg [      3:0] hit_group_reg;
 
   // Delay the token
   always @(posedge clk) begin
     if (!rst_n) begin
       tok_reg     <= {TOK_W{1'b0}};
+      hit_tok_reg <= {TOK_W{1'b0}};
       out_tok_reg <= {TOK_W{1'b0}};
     end else begin
       tok_reg     <= s_tok;
-      out_tok_reg <= tok_reg;
+      hit_tok_reg <= tok_reg;
+      out_tok_reg <= hit_tok_reg;
     end
   end
 
   always @(posedge clk) begin
-    group_reg <= s_tok[`SFJ_TOK_GROUP];
+    group_reg     <= s_tok[`SFJ_TOK_GROUP];
+    hit_group_reg <= group_reg;
   end
 
   // Test a sum of four counts against a target without a carry chain
@@ -94,14 +99,17 @@ module sfj_sort_compact (
       reg  [                         CORE-1:0] cand_reg;
       reg  [                 CORE*COUNT_W-1:0] count_reg;
       reg  [             CORE*CAND_INFO_W-1:0] info_reg;
+      reg  [             CORE*CAND_INFO_W-1:0] hit_info_reg;
+      wire [                   SLOTS*CORE-1:0] hit_all;
       reg  [                   SLOTS*CS_W-1:0] slot_reg;
       wire [                   SLOTS*CS_W-1:0] slot_next;
       wire [                    CORE*CS_W-1:0] record;
 
       // Count candidates over the last 16 positions, inclusive
       // These are the first four levels of a Kogge-Stone prefix over the 64
-      // positions. The last two levels are folded into the slot decode of
-      // the next clock, where each rank is a sum of four counts.
+      // positions. The last two levels are folded into the rank match of
+      // the next clock, where each rank is a sum of four counts, and the
+      // matches move the records into their slots in the clock after.
       wire [(FIRST_LEVELS+1)*CORE*COUNT_W-1:0] span;
       for (pos = 0; pos < CORE; pos = pos + 1) begin : g_span_start
         assign span[pos*COUNT_W+:COUNT_W] = {{(COUNT_W - 1) {1'b0}}, cand[pos]};
@@ -140,17 +148,22 @@ module sfj_sort_compact (
         end
       end
 
+      // Hold the records for the slot select
+      always @(posedge clk) begin
+        hit_info_reg <= info_reg;
+      end
+
       // Build the slot record of each position
       for (pos = 0; pos < CORE; pos = pos + 1) begin : g_record
         localparam integer ROW_IN_GROUP = pos / CORE_COLS;
         localparam integer COL = CORE_FIRST + pos % CORE_COLS;
-        wire [ROW_W-1:0] row_number = {group_reg, ROW_IN_GROUP[1:0]};
+        wire [ROW_W-1:0] row_number = {hit_group_reg, ROW_IN_GROUP[1:0]};
         assign record[pos*CS_W+:CS_W] = {
-          info_reg[pos*CAND_INFO_W+2+:SUM_W],
+          hit_info_reg[pos*CAND_INFO_W+2+:SUM_W],
           row_number,
           COL[COL_W-1:0],
-          info_reg[pos*CAND_INFO_W+1],
-          info_reg[pos*CAND_INFO_W],
+          hit_info_reg[pos*CAND_INFO_W+1],
+          hit_info_reg[pos*CAND_INFO_W],
           1'b1
         };
       end
@@ -170,25 +183,34 @@ module sfj_sort_compact (
         end
       end
 
-      // Move the candidate of each rank into its slot
-      // Ranks are unique, so each slot ORs at most one record. Position i
-      // holds rank i+1 at most, so slot k looks at positions k and up.
-      for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
+      // Find the position of each rank and register the match
+      // Ranks are unique, so each slot matches at most one position.
+      // Position i holds rank i+1 at most, so slot k looks at positions k
+      // and up, and the matches below are constant zero.
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_match
         localparam [RANK_W-1:0] RANK = slot + 1;
-        wire [CORE-1:0] hit;
         for (pos = 0; pos < CORE; pos = pos + 1) begin : g_hit
           if (pos >= slot) begin : g_reach
-            assign hit[pos] = cand_reg[pos] & sum_is(
-                term[pos*RANK_W+:RANK_W],
-                term[(CORE+pos)*RANK_W+:RANK_W],
-                term[(2*CORE+pos)*RANK_W+:RANK_W],
-                term[(3*CORE+pos)*RANK_W+:RANK_W],
-                RANK
-            );
+            reg hit_reg;
+            always @(posedge clk) begin
+              hit_reg <= cand_reg[pos] & sum_is(
+                  term[pos*RANK_W+:RANK_W],
+                  term[(CORE+pos)*RANK_W+:RANK_W],
+                  term[(2*CORE+pos)*RANK_W+:RANK_W],
+                  term[(3*CORE+pos)*RANK_W+:RANK_W],
+                  RANK
+              );
+            end
+            assign hit_all[slot*CORE+pos] = hit_reg;
           end else begin : g_short
-            assign hit[pos] = 1'b0;
+            assign hit_all[slot*CORE+pos] = 1'b0;
           end
         end
+      end
+
+      // Move the candidate of each rank into its slot a clock later
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
+        wire [CORE-1:0] hit = hit_all[slot*CORE+:CORE];
         for (field_bit = 0; field_bit < CS_W; field_bit = field_bit + 1) begin : g_bit
           wire [CORE-1:0] column;
           for (source = 0; source < CORE; source = source + 1) begin : g_source

@@ -47,9 +47,16 @@ module sfj_ttc (
   localparam [PW-1:0] SLOT_LAST = 4'd11;
   localparam [PW-1:0] GROUP_LAST = 4'd9;
 
-  // The last issued crossing's frame leaves by its phase 59, so markers may
-  // lock again from phase 0 of the fifth crossing after it.
-  localparam [2:0] DRAIN_CROSSINGS = 3'd4;
+  // The last issued crossing's frame leaves with its last beat in clock
+  // P+LATENCY+22 of its slot (P+60 at a latency of 38), which is phase
+  // DRAIN_PHASE of the DRAIN_CROSSINGS-th crossing after it. Markers are
+  // ignored up to that clock and may lock again from the next one. The
+  // drain ends when the receiver-time counters describe that clock.
+  localparam integer DRAIN_END = `SFJ_LATENCY + 22;
+  localparam integer DRAIN_CROSSINGS_N = DRAIN_END / 12;
+  localparam integer DRAIN_PHASE_N = DRAIN_END % 12;
+  localparam [2:0] DRAIN_CROSSINGS = DRAIN_CROSSINGS_N[2:0];
+  localparam [PW-1:0] DRAIN_PHASE = DRAIN_PHASE_N[PW-1:0];
 
   localparam [5:0] BUSY_LAST = `SFJ_SWAP_BUSY - 1;
   localparam [XW-1:0] ORBIT_LAST_DEFAULT = `SFJ_ORBIT_LEN_DEFAULT - 12'd1;
@@ -97,7 +104,7 @@ module sfj_ttc (
   wire lock_now = marker_reg & armed;
   wire crossing_end = phase_reg == PHASE_LAST;
   wire orbit_end = crossing_end & (xnum_reg == orbit_last_reg);
-  wire drain_done = draining & crossing_end & (drain_reg == DRAIN_CROSSINGS);
+  wire drain_done = draining & (phase_reg == DRAIN_PHASE) & (drain_reg == DRAIN_CROSSINGS);
   wire marker_home = (phase_reg == {PW{1'b0}}) & (xnum_reg == {XW{1'b0}});
   wire resync_now = s_resync & locked;
   wire swap_now = marker_reg & swap_enable_reg & pending_reg & (lock_now | (locked & marker_home));

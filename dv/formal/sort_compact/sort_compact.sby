@@ -9,7 +9,7 @@ size2_offset2
 
 [options]
 mode bmc
-depth 3
+depth 4
 
 [engines]
 smtbmc yices

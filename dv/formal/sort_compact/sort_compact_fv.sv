@@ -52,25 +52,36 @@ module sort_compact_fv #(
   );
 
   // Delay the inputs by the unit latency
-  logic [SIZES*CORE-1:0] cand_q, cand_qq;
-  logic [SIZES*CORE*SUM_W-1:0] sum_q, sum_qq;
-  logic [SIZES*CORE-1:0] hsat_q, hsat_qq, hbad_q, hbad_qq;
-  logic [3:0] group_q, group_qq;
+  localparam int LAG = `SFJ_LAT_COMPACT;
+  logic [SIZES*CORE-1:0] cand_line[LAG];
+  logic [SIZES*CORE*SUM_W-1:0] sum_line[LAG];
+  logic [SIZES*CORE-1:0] hsat_line[LAG];
+  logic [SIZES*CORE-1:0] hbad_line[LAG];
+  logic [3:0] group_line[LAG];
   logic [1:0] warm = 2'd0;
 
   always_ff @(posedge clk) begin
-    cand_q   <= rst_n ? cand_in : '0;
-    cand_qq  <= cand_q;
-    sum_q    <= s_sum;
-    sum_qq   <= sum_q;
-    hsat_q   <= s_hsat;
-    hsat_qq  <= hsat_q;
-    hbad_q   <= s_hbad;
-    hbad_qq  <= hbad_q;
-    group_q  <= s_tok[`SFJ_TOK_GROUP];
-    group_qq <= group_q;
-    if (warm != 2'd2) warm <= warm + 2'd1;
+    cand_line[0]  <= rst_n ? cand_in : '0;
+    sum_line[0]   <= s_sum;
+    hsat_line[0]  <= s_hsat;
+    hbad_line[0]  <= s_hbad;
+    group_line[0] <= s_tok[`SFJ_TOK_GROUP];
+    for (int i = 1; i < LAG; i++) begin
+      cand_line[i]  <= cand_line[i-1];
+      sum_line[i]   <= sum_line[i-1];
+      hsat_line[i]  <= hsat_line[i-1];
+      hbad_line[i]  <= hbad_line[i-1];
+      group_line[i] <= group_line[i-1];
+    end
+    if (warm != 2'(LAG)) warm <= warm + 2'd1;
   end
+
+  wire [SIZES*CORE-1:0] cand_qq = cand_line[LAG-1];
+  wire [SIZES*CORE*SUM_W-1:0] sum_qq = sum_line[LAG-1];
+  wire [SIZES*CORE-1:0] hsat_qq = hsat_line[LAG-1];
+  wire [SIZES*CORE-1:0] hbad_qq = hbad_line[LAG-1];
+  wire [3:0] group_qq = group_line[LAG-1];
+  wire warm_done = warm == 2'(LAG);
 
   // Build the expected record of a position
   function automatic logic [CS_W-1:0] expected_record(input int size, input int position);
@@ -107,7 +118,7 @@ module sort_compact_fv #(
           (col <= 5'(`SFJ_CORE_LAST));
 
       always_comb begin
-        if (warm == 2'd2) begin
+        if (warm_done) begin
           if (record[`SFJ_CS_VALID]) begin
             assert (slot_in_group[k] && cand[position] && (record == expected_record(s, position)));
           end else begin
@@ -132,7 +143,7 @@ module sort_compact_fv #(
         for (int k = 0; k < SLOTS; k++) begin
           found |= slot[k*CS_W+`SFJ_CS_VALID] && (slot_position[k*6+:6] == 6'(p));
         end
-        if ((warm == 2'd2) && cand[p]) assert (found);
+        if (warm_done && cand[p]) assert (found);
       end
     end
   end

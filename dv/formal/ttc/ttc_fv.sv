@@ -25,6 +25,13 @@ module ttc_fv #(
   localparam logic [1:0] RUN = 2'd1;
   localparam logic [1:0] DRAIN = 2'd2;
 
+  // A resync in the slot that starts in clock P ignores markers up to the
+  // last beat of that crossing's frame, P+LATENCY+22, which is phase
+  // IGNORE_PHASE of the IGNORE_CROSSINGS-th crossing after it.
+  localparam int IGNORE_LAST = `SFJ_LATENCY + 22;
+  localparam logic [2:0] IGNORE_CROSSINGS = 3'(IGNORE_LAST / 12);
+  localparam logic [3:0] IGNORE_PHASE = 4'(IGNORE_LAST % 12);
+
   // Hold the orbit length for the whole run
   logic [XW-1:0] orbit_len_first;
   logic first_clock = 1'b1;
@@ -86,8 +93,8 @@ module ttc_fv #(
   // Timing frame model in pin time
   // Every register holds the value of the clock it is read in. mode is the
   // lock state and age counts clocks since the locking marker up to 2. A
-  // resync in the slot that starts in clock P ignores markers up to P+59, so
-  // the drain ends with the fifth crossing end after the resync.
+  // resync in the slot that starts in clock P ignores markers up to
+  // P+LATENCY+22 (P+60), the last beat of that crossing's frame.
   // The swap ages saturate at 63.
   logic [1:0] mode;
   logic [1:0] age;
@@ -153,10 +160,8 @@ module ttc_fv #(
           end
         end
         default: begin
-          if (phase == 4'd11) begin
-            drain_crossings <= drain_crossings + 3'd1;
-            if (drain_crossings == 3'd4) mode <= ARMED;
-          end
+          if (phase == 4'd11) drain_crossings <= drain_crossings + 3'd1;
+          if ((phase == IGNORE_PHASE) && (drain_crossings == IGNORE_CROSSINGS)) mode <= ARMED;
         end
       endcase
 

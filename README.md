@@ -5,7 +5,7 @@ trigger towers. Twenty-eight lanes deliver one frame per bunch crossing, a
 crossing every 12 clocks at 480 MHz. The block builds summed-area tables of
 the tower energies, finds asymmetric local maxima of 5×5, 7×7 and 9×9
 windows, subtracts pileup, calibrates, and sends the twelve leading jets of
-each size in a 12-beat output frame a constant 37 clocks after the
+each size in a 12-beat output frame a constant 38 clocks after the
 crossing's nominal trailer. It has no back-pressure anywhere.
 
 ```
@@ -45,7 +45,7 @@ The interface, every register and the bit-exact arithmetic are specified in
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Latency, nominal trailer to beat 0 | 37 clocks on every one of 10,006 frames, none lost | constant, at most 40 | `make test` (`full_occupancy`) |
+| Latency, nominal trailer to beat 0 | 38 clocks on every one of 10,006 frames, none lost | constant, at most 40 | `make test` (`full_occupancy`) |
 | Calibrated ET against double precision | 100% of 215,232 jets within 1 LSB, largest difference 0.524 LSB | 99.9% within 1 LSB, all within 2 LSB | `make accuracy` after `make test` |
 | Whole instance at 480 MHz, slow ASAP7 corner | worst slack -93.4 ps, 33 failing endpoints, 620,784 cells (missed); the layout estimate of synthesis meets the clock with 4 ps to spare | no negative slack | `make synth` |
 | Synthesized netlist from X | `basic` passes, 18 frames and 3 responses match, every control output known on all 296 clocks after reset | one top-level test passes, control outputs known after reset | `make gatesim` after `make synth` |
@@ -148,7 +148,7 @@ These are the misses and gaps as they stand:
   up to 358 ps. `sfj_tx` misses the clock by 48.8 ps from `rst_n` in its
   own synthesis, which times the reset like a data input, so it has not
   been laid out. The other units have not been laid out.
-- The formal proofs run at reduced sizes: the compactor bounded at depth 3
+- The formal proofs run at reduced sizes: the compactor bounded at depth 4
   with 12 free candidate positions a task, the timing control unbounded for
   orbit lengths of 1 to 4, one receiver lane bounded at depth 40, and the
   running merge unbounded for a list of 4 with a 2-bit ET and a sorter
