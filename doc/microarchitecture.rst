@@ -70,7 +70,7 @@ lmax            2        P+20+s          s-2
 sort.compact    3        P+23+s          s-2
 pu (subtract)   1        P+24+s          s-2
 cal             4        P+28+s          s-2
-sort.merge      9 + 2    P+39+s          s-2 (list after merging that group)
+sort.merge      9 + 2    P+39+s          s-2 (list after the last odd group)
 tx              n/a      beat b at P+49+b
 =============== ======== =============== =====================================
 
@@ -78,6 +78,18 @@ The last group reaches the merged list at P+50 (39 clocks after the nominal
 trailer). tx presents beat 0 at P+49 and reads the lists for beat 2 at
 P+51, so the latency is 38 clocks (``SFJ_LATENCY``). The stage depths are
 the defines ``SFJ_LAT_*`` in ``sfj_defs.vh``.
+
+The running merge takes the groups in pairs (2k, 2k+1), so its list changes
+once every two clocks. Group 2k leaves the sorter and is held for a clock.
+In the clock that group 2k+1 leaves the sorter, the held list is compared
+with both groups and the two groups with each other, and for every entry
+the numbers of jets of the two other lists that stay ahead of it are
+registered one-hot. In the next clock every entry lands on its index in its
+own list plus these two numbers, and the list takes the best 12. An entry already in the list wins a tie
+against both groups, and group 2k wins a tie against group 2k+1. The list
+after group 2k+1 is thus ready at P+39+s of its slot as before, and while
+group 2k passes the list still holds the one after group 2k-1 (empty while
+group 0 passes). Only the list after group 9 leaves the block.
 
 rx also presents the raw aligned stream on its spy port: beat k of crossing
 n (header k = 0, data 1 to 10, trailer 11) at P+9+k. The per-crossing lane
@@ -152,7 +164,7 @@ lmax           candidate bits (3 x 64), window sum and flags of each core positi
 sort.compact   16 slots per size (``SFJ_CS_*`` record)
 pu             16 slots per size with ET_sub added (``SFJ_PS_*`` record)
 cal            16 jets per size (``SFJ_JET_*`` record), slot order kept
-sort.merge     running top 12 per size, best first
+sort.merge     running top 12 per size, best first, after each odd group
 tx             output frame
 ============== ==================================================================
 

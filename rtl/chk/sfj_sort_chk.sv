@@ -111,7 +111,7 @@ module sfj_sort_merge_chk (
     input logic [ `SFJ_SIZES*`SFJ_LIST*`SFJ_JET_W-1:0] m_list,
     input logic [                      `SFJ_TOK_W-1:0] merge_tok,
     input logic [ `SFJ_SIZES*`SFJ_LIST*`SFJ_JET_W-1:0] sorted_jet,
-    input logic [`SFJ_SIZES*`SFJ_LIST*2*`SFJ_LIST-1:0] select
+    input logic [`SFJ_SIZES*`SFJ_LIST*3*`SFJ_LIST-1:0] select
 );
 
   // Hold off checks in the last clock of a reset
@@ -121,7 +121,7 @@ module sfj_sort_merge_chk (
   localparam int SIZES = `SFJ_SIZES;
   localparam int LIST = `SFJ_LIST;
   localparam int JET_W = `SFJ_JET_W;
-  localparam int CHOICES = 2 * LIST;
+  localparam int CHOICES = 3 * LIST;
   localparam int LAG = `SFJ_LAT_BITONIC + `SFJ_LAT_MERGE;
 
   logic [3:0] warm_reg;
@@ -168,14 +168,28 @@ module sfj_sort_merge_chk (
           sorted_jet[s*LIST*JET_W+:LIST*JET_W]
       ));
 
+      // The list changes once a pair: it reads empty while group 0 passes
+      // and keeps the list after group 2k-1 while group 2k passes
+      a_list_empty_at_restart :
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+          m_tok[`SFJ_TOK_GVALID] && m_tok[`SFJ_TOK_GROUP] == 4'd0 |->
+          m_list[s*LIST*JET_W+:LIST*JET_W] == '0);
+
+      a_list_held_at_even :
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+          m_tok[`SFJ_TOK_GVALID] && m_tok[`SFJ_TOK_GROUP] != 4'd0 && m_tok[`SFJ_TOK_GROUP] % 2 == 0 |->
+          m_list[s*LIST*JET_W+:LIST*JET_W] == $past(m_list[s*LIST*JET_W+:LIST*JET_W]));
+
       a_list_sorted :
       assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_tok[`SFJ_TOK_GVALID] |-> jets_sorted(
           m_list[s*LIST*JET_W+:LIST*JET_W]
       ));
 
+      // Groups merge in pairs, in the clock after the odd group's compare
       for (genvar p = 0; p < LIST; p++) begin : g_place
         a_select_onehot :
-        assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) merge_tok[`SFJ_TOK_GVALID] |-> $onehot(
+        assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+            merge_tok[`SFJ_TOK_GVALID] && merge_tok[`SFJ_TOK_GROUP] % 2 == 1 |-> $onehot(
             select[(s*LIST+p)*CHOICES+:CHOICES]
         ));
       end

@@ -254,7 +254,10 @@ module sfj_sort_merge_proof_chk (
   endfunction
 
   // Follow each list from the first group 0 after a reset
-  // The model runs at the ports and is delayed by the unit latency.
+  // The model runs at the ports and is delayed by the unit latency. The
+  // unit merges groups in pairs, so its list is the one after the last odd
+  // group: it reads empty while group 0 passes and holds the list after
+  // group 2k-1 while group 2k passes.
   logic [LAG-1:0] ready_line;
   logic model_ready;
   wire ready_now = model_ready || (gvalid && restart);
@@ -269,18 +272,25 @@ module sfj_sort_merge_proof_chk (
     end
   end
 
+  wire [3:0] group_number = s_tok[`SFJ_TOK_GROUP];
+  wire odd = group_number[0];
+
   for (genvar s = 0; s < SIZES; s++) begin : g_size
     logic [LIST*JET_W-1:0] model_list;
+    logic [LIST*JET_W-1:0] shown_list;
     logic [LIST*JET_W-1:0] list_line[LAG];
     wire [LIST*JET_W-1:0] group_best = best_of(
         restart ? '0 : model_list, s_jet[s*SLOTS*JET_W+:SLOTS*JET_W]
     );
     wire [LIST*JET_W-1:0] list_now = (rst_n && gvalid) ? group_best : model_list;
+    wire [LIST*JET_W-1:0] shown_now = !(rst_n && gvalid) ? shown_list :
+        odd ? group_best : restart ? '0 : shown_list;
     wire [LIST*JET_W-1:0] list = m_list[s*LIST*JET_W+:LIST*JET_W];
 
     always_ff @(posedge clk) begin
       model_list   <= list_now;
-      list_line[0] <= list_now;
+      shown_list   <= shown_now;
+      list_line[0] <= shown_now;
       for (int i = 1; i < LAG; i++) list_line[i] <= list_line[i-1];
     end
 

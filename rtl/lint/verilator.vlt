@@ -7,7 +7,6 @@ lint_off -rule MULTITOP -file "rtl/sort/*"
 // Token buses carry every field along the pipeline, and these units read only the fields they need
 lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/sfj_csr_spy.v" -match "*'s_tok'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pu/sfj_pu.v" -match "*'pile_tok_reg'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sort/sfj_sort_merge.v" -match "*'restart_tok'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/sfj_tx.v" -match "*'s_cal_tok'*"
 
 // The windows of the smaller sizes never reach the outer columns of their selected rows
@@ -19,6 +18,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/sfj_csr.v" -match "*s_apb_pprot*"
 
 // The density is the floor of the product, so its twelve lowest bits are dropped
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pu/sfj_pu_row.v" -match "*'product'*"
+
+// The merge comparisons read only the valid bit and the calibrated ET of each jet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sort/sfj_sort_merge.v" -match "*function variable*'jet'*"
 
 // The sums read only the valid bit and the calibrated ET of each jet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/sfj_tx_sums.v" -match "*'jet'*"

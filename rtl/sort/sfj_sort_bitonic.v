@@ -87,15 +87,18 @@ module sfj_sort_bitonic (
       wire [      RUN-1:0] swapped;
 
       // Append the inverted slot index, so a lower slot wins a tie in ET
-      // The run's keys clear the ET of an empty jet, as the later levels do.
+      // The run's keys take the ET of an empty jet as it comes, as level 1
+      // does. An empty jet loses to every valid one on the valid bit, and
+      // level 1 clears it, so its place among the other empty jets moves
+      // only zeros and leaves the order of the valid jets as it is. Leaving
+      // out the clear keeps the valid bit off the ET comparisons, which
+      // start at the unit's ports.
       for (member = 0; member < RUN; member = member + 1) begin : g_entry
         localparam integer INVERTED = SLOTS - 1 - BASE - member;
         wire [JET_W-1:0] jet = s_jet[(BASE+member)*JET_W+:JET_W];
         wire valid = jet[`SFJ_JET_VALID];
         assign entry[(BASE+member)*ENTRY_W+:ENTRY_W] = {jet, INVERTED[SLOT_W-1:0]};
-        assign key[member*KEY_W+:KEY_W] = {
-          valid, jet[`SFJ_JET_ETF] & {ET_W{valid}}, INVERTED[SLOT_W-1:0]
-        };
+        assign key[member*KEY_W+:KEY_W] = {valid, jet[`SFJ_JET_ETF], INVERTED[SLOT_W-1:0]};
       end
 
       // Compare every two entries once

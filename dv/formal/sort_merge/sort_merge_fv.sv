@@ -56,11 +56,32 @@ module sort_merge_fv #(
       .m_list(m_list)
   );
 
+  // Keep the groups in the order of a crossing
+  // The unit merges groups in pairs (2k, 2k+1) and relies on the tokens of
+  // the block: groups 0 to 9 come in order in consecutive clocks. An even
+  // group is followed by the next odd group unless a reset comes between,
+  // and an odd group follows the even group before it. Between crossings
+  // the tokens are free except for these rules.
+  wire gvalid = s_tok[`SFJ_TOK_GVALID];
+  wire [3:0] group_number = s_tok[`SFJ_TOK_GROUP];
+  wire restart = group_number == 4'd0;
+  logic past_even = 1'b0;
+  logic [3:0] past_group = 4'd0;
+
+  always_ff @(posedge clk) begin
+    past_even  <= rst_n && gvalid && !group_number[0];
+    past_group <= group_number;
+  end
+
+  always_comb begin
+    if (gvalid) assume (group_number <= 4'd9);
+    if (past_even && rst_n) assume (gvalid && (group_number == past_group + 4'd1));
+    if (gvalid && group_number[0]) assume (past_even && (past_group == group_number - 4'd1));
+  end
+
   // Rank the held list and the group at the ports
   // Held entries come first and the group follows in its order, so the
   // older entry wins a tie.
-  wire gvalid = s_tok[`SFJ_TOK_GVALID];
-  wire restart = s_tok[`SFJ_TOK_GROUP] == 4'd0;
   logic [LIST*JET_W-1:0] model_list = '0;
   logic model_ready = 1'b0;
   logic [ENTRIES*JET_W-1:0] entry;
@@ -104,11 +125,17 @@ module sort_merge_fv #(
   end
 
   // Follow the list from the first group 0 after a reset
+  // The unit shows the list after the last odd group: empty while group 0
+  // passes, and the list after group 2k-1 while group 2k passes.
+  logic [LIST*JET_W-1:0] shown_list = '0;
   wire [LIST*JET_W-1:0] list_now = (rst_n && gvalid) ? merged : model_list;
+  wire [LIST*JET_W-1:0] shown_now = !(rst_n && gvalid) ? shown_list :
+      group_number[0] ? merged : restart ? '0 : shown_list;
   wire ready_now = rst_n && (model_ready || (gvalid && restart));
 
   always_ff @(posedge clk) begin
     model_list  <= list_now;
+    shown_list  <= shown_now;
     model_ready <= ready_now;
   end
 
@@ -117,7 +144,7 @@ module sort_merge_fv #(
   logic [      LAG-1:0] ready_line = '0;
 
   always_ff @(posedge clk) begin
-    list_line[0] <= list_now;
+    list_line[0] <= shown_now;
     for (int i = 1; i < LAG; i++) list_line[i] <= list_line[i-1];
     ready_line <= {ready_line[LAG-2:0], ready_now} & {LAG{rst_n}};
   end

@@ -91,6 +91,7 @@ module tb_sort;
   int unsigned compact_records = 0;
   int unsigned merge_entries = 0;
   int unsigned ties = 0;
+  int unsigned group_ties = 0;
   string test_name;
 
   task automatic fail(input int kind, input string text);
@@ -172,8 +173,14 @@ module tb_sort;
   // Merge stimulus and reference
   // Every jet of the crossing so far is kept, and the list is the first 12
   // of a full sort by ET descending, then lower row, then lower column.
+  // The unit merges groups in pairs, so the list it shows is the one after
+  // the last odd group: empty while group 0 passes, and the list after
+  // group 2k-1 while group 2k passes. crossing_level is one ET for the
+  // whole crossing, which many jets of different groups share.
   logic [JET_W-1:0] jets[SIZES][MAX_JETS];
   int jet_count[SIZES];
+  logic [SIZES*LIST*JET_W-1:0] merge_shown;
+  int unsigned crossing_level;
 
   function automatic logic better(input logic [JET_W-1:0] a, input logic [JET_W-1:0] b);
     if (a[`SFJ_JET_ETF] != b[`SFJ_JET_ETF]) return a[`SFJ_JET_ETF] > b[`SFJ_JET_ETF];
@@ -193,6 +200,7 @@ module tb_sort;
       case (pattern)
         1: want = 0;
         2: want = 12;
+        6: want = 4 + rnd(9);
         default: want = rnd(13);
       endcase
       for (int k = 0; k < 4; k++)
@@ -211,6 +219,8 @@ module tb_sort;
           3: et = level;
           4: et = rnd(3);
           5: et = (rnd(2) == 0) ? 16383 : 0;
+          6: et = crossing_level;
+          7: et = (crossing_level + rnd(3)) % 16384;
           default: et = (rnd(4) == 0) ? rnd(4) : rnd(16384);
         endcase
         jet = '0;
@@ -242,7 +252,10 @@ module tb_sort;
         end
         used[best] = 1'b1;
         expected[(s*LIST+place)*JET_W+:JET_W] = jets[s][best];
-        if (place > 0 && jets[s][best][`SFJ_JET_ETF] == previous[`SFJ_JET_ETF]) ties++;
+        if (place > 0 && jets[s][best][`SFJ_JET_ETF] == previous[`SFJ_JET_ETF]) begin
+          ties++;
+          if (jets[s][best][`SFJ_JET_ROW] / 4 != previous[`SFJ_JET_ROW] / 4) group_ties++;
+        end
         previous = jets[s][best];
       end
     end
@@ -276,8 +289,10 @@ module tb_sort;
     if (gvalid) begin
       compact_group(slot - 2, compact_pattern, compact_next);
       merge_group(slot - 2, merge_pattern, merge_next);
+      if (slot % 2 == 1) merge_shown = merge_next;
+      else if (slot == 2) merge_shown = '0;
       compact_expected[(cycle+COMPACT_LATENCY)%RING] = compact_next;
-      merge_expected[(cycle+MERGE_LATENCY)%RING] = merge_next;
+      merge_expected[(cycle+MERGE_LATENCY)%RING] = merge_shown;
     end else begin
       logic [SIZES*CORE*SUM_W-1:0] sum;
       logic [SIZES*CORE-1:0] hsat;
@@ -376,7 +391,8 @@ module tb_sort;
     // Crossings, mostly back to back
     // Patterns: compactor 0 random, 1 empty, 2 full grid of 12, 3 vector
     // ends; merge 0 random, 1 empty, 2 full of 12, 3 all equal, 4 ET 0 to 2,
-    // 5 only 0 and 16383.
+    // 5 only 0 and 16383, 6 every jet at the crossing's level, 7 the
+    // crossing's level or the next two values.
     for (int n = 0; n < total; n++) begin
       logic [11:0] xnum;
       logic [3:0] extra;
@@ -385,7 +401,8 @@ module tb_sort;
       xnum = 12'(rnd(4096));
       extra = 4'(rnd(16));
       gap = (rnd(5) == 0) ? 1 + rnd(4) : 0;
-      crossing_style = rnd(4);
+      crossing_style = rnd(6);
+      crossing_level = rnd(16384);
       for (int s = 0; s < SIZES; s++) jet_count[s] = 0;
 
       // Idle clocks
@@ -404,6 +421,8 @@ module tb_sort;
           0: merge_pattern = rnd(6);
           1: merge_pattern = (n % 6);
           2: merge_pattern = (rnd(3) == 0) ? 1 : 2;
+          4: merge_pattern = 6;
+          5: merge_pattern = 6 + rnd(2);
           default: merge_pattern = 0;
         endcase
         check_outputs();
@@ -426,7 +445,8 @@ module tb_sort;
       if (kind_errors[i] != 0) $display("tb_sort: %0d %s errors", kind_errors[i], kind_name[i]);
     $display("tb_sort: %0d crossings, %0d compacted records, %0d list entries, %0d checks",
              crossings, compact_records, merge_entries, checks);
-    $display("tb_sort: %0d list neighbours with equal ET", ties);
+    $display("tb_sort: %0d list neighbours with equal ET, %0d of them from different groups", ties,
+             group_ties);
     if (errors == 0 && crossings >= MIN_CROSSINGS && checks >= MIN_CHECKS) begin
       $display("TEST PASSED %s", test_name);
     end else begin
