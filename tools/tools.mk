@@ -72,8 +72,8 @@ synth: $(TOP_FILELIST)
 # Each unit is synthesized on its own, laid out by the stock flow with
 # laypnr in place of openroad, and its routed netlist is proved equal to
 # its RTL.
-# Units without a module of their own name (sfj_sort) have no single top
-# and are left out unless named.
+# Units without a module of their own name have no single top and are
+# left out unless named.
 unit_has_top = $(shell grep -lsE '^\s*module\s+$(1)\b' $(call filelist_files,rtl/$(1).f))
 PNR_UNITS ?= $(foreach unit,$(patsubst rtl/%.f,%,$(UNIT_FILELISTS)),$(if $(call unit_has_top,$(unit)),$(unit)))
 PNR_DIR := $(BUILD)/pnr

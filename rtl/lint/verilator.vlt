@@ -1,9 +1,6 @@
 `verilator_config
 // Lint waivers for Verilator -Wall. Each waiver has a reason on the line above it.
 
-// The sort unit is two top-level modules, compactor and merge, that only sfj_top joins
-lint_off -rule MULTITOP -file "rtl/sort/*"
-
 // Token buses carry every field along the pipeline, and these units read only the fields they need
 lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/sfj_csr_spy.v" -match "*'s_tok'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pu/sfj_pu.v" -match "*'pile_tok_reg'*"

@@ -1,0 +1,2 @@
++incdir+rtl
+rtl/sort/sfj_sort_compact.v
