@@ -119,16 +119,21 @@ The compactor and the merge run side by side on one token stream, with
 groups in slots 2 to 11. The compactor gets random candidate vectors of up
 to 12 bits, empty groups, a full group of 12 (rows 0 and 3, every third
 column) and candidates at both ends of the vector. Its 16 slots are
-checked two clocks later against the candidates in raster order, with the
+checked three clocks later against the candidates in raster order, with the
 valid bit, flags, column, row (from the token's group) and sum of each
 record, and zero in every unused slot.
 
 The merge gets groups of up to 12 jets at distinct positions, in raster
 order in the first slots, with ETs that are random, all equal within a
 group, between 0 and 2, or only 0 and 16383, and with empty and full
-groups. Its list is checked 11 clocks after every group against the first
-12 of a full sort of all the crossing's jets so far (ET descending, then
-lower row, then lower column), with empty entries zero. Beside a token
+groups. In a third of the crossings every jet takes one ET chosen for the
+whole crossing (in half of these some groups take that ET or one or two
+above it), so that many jets of different groups tie; the bench counts the list neighbours with equal ET
+from different groups. The merge takes the groups in pairs, so its list is
+checked 11 clocks after every group against the first 12 of a full sort of
+the crossing's jets up to the last odd group (ET descending, then lower
+row, then lower column), with empty entries zero, and must be empty 11
+clocks after group 0. Beside a token
 without ``gvalid`` both units get random data, except that the candidate
 bits are zero, because the compactor's bound checker requires it.
 

@@ -484,16 +484,17 @@ Proof                    Unit                  Kind             Depth    Run tim
 ``sort_bitonic_level``   ``sfj_sort_bitonic``  k-induction      2        3-5 s
 ``ttc``                  ``sfj_ttc``           PDR, unbounded   none     3040 s
 ``rx_lane``              ``sfj_rx``            Bounded          40       283 s
-``sort_merge``           ``sfj_sort_merge``    k-induction      14       57-169 s
+``sort_merge``           ``sfj_sort_merge``    k-induction      14       246 s
 ======================== ===================== ================ ======== ===========
 
 The run times come from one run of ``dv/formal/run_formal.py`` with every
 proof and test bug in parallel, on 8 cores that other jobs loaded to
 between 10 and 20, so they are upper figures. That run took about 17 minutes, and
 ``ttc`` alone took most of it. The figures of ``sort_compact`` (now three
-clocks deep, so depth 4) and ``ttc`` (drain to P+60) come from a later
-run with three proofs at a time on 8 cores that other jobs loaded to
-between 27 and 48.
+clocks deep, so depth 4), ``ttc`` (drain to P+60) and their test bugs come
+from a later run with three proofs at a time on 8 cores that other jobs
+loaded to between 27 and 48, and those of ``sort_merge`` (groups merged in
+pairs) and its test bug from a run of their own.
 
 ``sort_compact`` runs in seven tasks. Each leaves twelve candidate positions
 of one size free and holds the others at zero, because the solver closed no
@@ -552,12 +553,23 @@ ports: a list of 4 instead of 12 (``sfj_defs_small.vh`` redefines
 The bitonic sorter is replaced by a stand-in (``sort_bitonic_stub.sv``)
 that passes its input through with the sorter's latency, and the harness
 feeds groups that are already sorted with empty jets zero, so the sorter
-itself is assumed here. 11 clocks after each group the list must equal the
-best 4 of every jet fed since the last group 0 after a reset, the older
-entry winning ties, sorted and with empty entries zero. With a list of 8
-the proof also passed, in 262 s, and with a list of 12 the first merge into
-a held list did not finish within 2.5 minutes, so neither runs in
-``make formal``.
+itself is assumed here. The merge takes the groups in pairs (2k, 2k+1) and
+relies on the order of the block's tokens, so the harness assumes it:
+groups 0 to 9 only, an even group followed in the next clock by the next
+odd group unless a reset comes between, and an odd group only in the clock
+after the even group before it. The other token fields and the clocks
+between crossings stay free. 11 clocks after each odd group the list must
+equal the best 4 of every jet fed since the last group 0 after a reset, the
+older entry winning ties, sorted and with empty entries zero; it must read
+empty 11 clocks after a group 0 and keep the list after group 2k-1 11
+clocks after group 2k. The harness also asserts that its own full list
+equals the shown one outside a pair, which holds in every reachable state
+and which the induction needs, because idle clocks can hold a state where
+the two differ for any number of clocks. For the earlier merge of one
+group a clock, a list of 8 also passed, in 262 s, and with a list of 12
+the first merge into a held list did not finish within 2.5 minutes, so
+neither ran in ``make formal``. The pair merge has been proved with a
+list of 4 only.
 
 Proofs that do not close
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -585,7 +597,8 @@ model as its proof at full size, with these differences:
 * the bitonic level twin is bound to every level with its parameters, has
   no reset and checks only clocks whose input is known;
 * the merge twin models the list of 12 from the raw 16-slot groups at the
-  port, so it also covers the sorter in front of the merge.
+  port, so it also covers the sorter in front of the merge, and like the
+  proof it expects the list after the last odd group.
 
 ``dv/formal/twin_bugs.tsv`` lists deliberate test bugs for the twins, each
 applied to a copy of the RTL with a test that must fail on the twin's
@@ -610,15 +623,15 @@ that test bug leaves no trace.
 ======================== ============================================ ============================== ========
 Bug                      Change in the copy                           Proof that fails               Run time
 ======================== ============================================ ============================== ========
-``compact_short_prefix`` ``LEVELS`` of ``sfj_sort_compact`` is 5, so  ``sort_compact``, size 0,      86 s
+``compact_short_prefix`` ``LEVELS`` of ``sfj_sort_compact`` is 5, so  ``sort_compact``, size 0,      500 s
                          ranks count only the last 32 positions       positions from 0
 ``level_direction``      A bitonic level orders its pairs by          ``sort_bitonic_level``,        5 s
                          ``DISTANCE`` instead of ``BLOCK``            level 1
-``ttc_busy_short``       ``BUSY_LAST`` of ``sfj_ttc`` is 46, a        ``ttc``                        712 s
+``ttc_busy_short``       ``BUSY_LAST`` of ``sfj_ttc`` is 46, a        ``ttc``                        500 s
                          47-clock busy window
 ``rx_xnum_low_byte``     ``sfj_rx_lane`` compares only bits 7:0 of    ``rx_lane``                    43 s
                          the crossing number
-``merge_tie_incoming``   The incoming entry wins a tie in             ``sort_merge``                 under 60 s
+``merge_tie_incoming``   The incoming entry wins a tie in             ``sort_merge``                 13 s
                          ``sfj_sort_merge``
 ======================== ============================================ ============================== ========
 

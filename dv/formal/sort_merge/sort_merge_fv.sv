@@ -139,6 +139,15 @@ module sort_merge_fv #(
     model_ready <= ready_now;
   end
 
+  // Outside a pair the model's full list is the list it shows
+  // past_even marks the clock between the two groups of a pair, and a
+  // reset clears model_ready. The property holds in every reachable state
+  // and keeps the induction from states where the hidden full list and the
+  // shown one differ, which idle slots can hold for any number of clocks.
+  always_comb begin
+    if (model_ready && !past_even) assert (model_list == shown_list);
+  end
+
   // Delay the model by the unit latency
   logic [LIST*JET_W-1:0] list_line [LAG];
   logic [      LAG-1:0] ready_line = '0;

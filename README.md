@@ -138,7 +138,12 @@ These are the misses and gaps as they stand:
   local-maximum comparisons showed -127.8 ps in one run of this round and
   none in the last, so their margin is small. Bitonic levels 2 and 3 share
   a clock, which synthesis shows they fit, and every other level has its
-  own.
+  own. Since that run the compactor's slot select takes a third clock and
+  the running merge takes the groups in pairs; synthesized alone from
+  their own file lists at the slow corner they meet the clock by 217.1 ps
+  (`sfj_sort_compact`) and 101.5 ps (`sfj_sort_merge`, whose worst path
+  is the sorter's first level from its input ports). The whole instance
+  has not been synthesized again since.
 - `s_apb_prdata` is the one output not driven straight from a register.
   Register reads answer with no wait state, so the read word is selected in
   the access phase from the address stored in the setup phase.
