@@ -131,21 +131,19 @@ module sfj_pu (
   endgenerate
 
   // Hold the densities for the compactor's depth
-  wire [ROWS*RHO_W-1:0] rho_held;
+  wire [(RHO_HOLD+1)*ROWS*RHO_W-1:0] rho_line;
+  wire [             ROWS*RHO_W-1:0] rho_held = rho_line[RHO_HOLD*ROWS*RHO_W+:ROWS*RHO_W];
 
+  assign rho_line[0+:ROWS*RHO_W] = rho;
+
+  genvar stage;
   generate
-    if (RHO_HOLD > 0) begin : g_hold
-      reg [ROWS*RHO_W-1:0] rho_hold_reg[0:RHO_HOLD-1];
-      integer k;
+    for (stage = 0; stage < RHO_HOLD; stage = stage + 1) begin : g_hold
+      reg [ROWS*RHO_W-1:0] rho_hold_reg;
       always @(posedge clk) begin
-        rho_hold_reg[0] <= rho;
-        for (k = 1; k < RHO_HOLD; k = k + 1) begin
-          rho_hold_reg[k] <= rho_hold_reg[k-1];
-        end
+        rho_hold_reg <= rho_line[stage*ROWS*RHO_W+:ROWS*RHO_W];
       end
-      assign rho_held = rho_hold_reg[RHO_HOLD-1];
-    end else begin : g_direct
-      assign rho_held = rho;
+      assign rho_line[(stage+1)*ROWS*RHO_W+:ROWS*RHO_W] = rho_hold_reg;
     end
   endgenerate
 
