@@ -73,7 +73,8 @@ names the test or run that covers the case. Tests are those of
        bitonic level has a clock of its own, except levels 2 and 3, which
        share one because their comparisons are made beside level 1 and
        synthesis shows the move fits. The latency was recomputed, with beat
-       0 at 37 clocks after the nominal trailer.
+       0 at 37 clocks after the nominal trailer (38 since the compactor's
+       slot select takes a third clock).
      - ``make synth`` (the sort unit at 480 MHz at the slow corner),
        ``full_occupancy``, ``unit_sort``
    * - A 5x5 window with sum 85 whose exact pileup is 45.000509 gives an
