@@ -66,7 +66,7 @@ It also checks these rules on its own, without the model:
   layout leaves unused is zero.
 * The monitor follows the timing frame from the pins (locking marker,
   crossing counter with ``ORBIT_LEN``, ``RESYNC`` writes and resets). Every
-  issued crossing must produce a frame whose beat 0 is exactly 37 clocks
+  issued crossing must produce a frame whose beat 0 is exactly 38 clocks
   after the crossing's nominal trailer and carries the crossing's number.
   A crossing without its frame is reported as lost.
 * Crossing numbers of consecutive frames increase by one, or wrap to 0 at an
@@ -105,7 +105,7 @@ section of :doc:`interface` this way:
   leaves the whole frame.
 * Every crossing whose beat 0 would come after clock r is dropped, and its
   frame never appears. The first frame after the reset belongs to a
-  crossing issued after the next lock, 37 clocks after its nominal trailer.
+  crossing issued after the next lock, 38 clocks after its nominal trailer.
 * From clock r+1 to the last clock of the reset, ``m_out_valid``,
   ``m_out_first`` and ``s_apb_pready`` are low.
 * ``s_apb_pready`` is low in every clock in which ``rst_n`` is low, so a
@@ -389,7 +389,7 @@ Calibration, rounding and ET bins                    ``accuracy``, ``random``,  
                                                      ``calib_bins``
 Sort, ties, sums and counts                          every datapath test, ``list_ties``,   beat comparison, corner cases
                                                      ``calib_bins``
-Constant latency of 37, nothing lost                 every test, ``full_occupancy``        monitor latency and loss checks
+Constant latency of 38, nothing lost                 every test, ``full_occupancy``        monitor latency and loss checks
 Back-to-back frames at full rate                     ``full_occupancy``                    frames back to back
 Locking, misplaced and missing markers               ``marker_errors``,                    markers in phase 0-11
                                                      ``marker_saturate``
@@ -515,7 +515,7 @@ Targets
 line that starts with ``tb: latency``, with the make target that ran it.
 The requirement is a constant latency of at most 40 clocks over 10,000
 consecutive full-occupancy crossings with none lost, and the specification
-fixes it at 37.
+fixes it at 38.
 
 ``accuracy`` checks that the design's frames equal the model's bit for bit.
 The target (calibrated ET within 1 LSB of a double-precision model for 99.9%
@@ -663,11 +663,11 @@ proofs cover every clock.
 ======================== ===================== ================ ======== ===========
 Proof                    Unit                  Kind             Depth    Run time
 ======================== ===================== ================ ======== ===========
-``sort_compact``         ``sfj_sort_compact``  Bounded          3        159-231 s
+``sort_compact``         ``sfj_sort_compact``  Bounded          4        1046-2053 s
 ``sort_bitonic_level``   ``sfj_sort_bitonic``  k-induction      2        3-5 s
-``ttc``                  ``sfj_ttc``           PDR, unbounded   none     765 s
+``ttc``                  ``sfj_ttc``           PDR, unbounded   none     3040 s
 ``rx_lane``              ``sfj_rx``            Bounded          40       283 s
-``sort_merge``           ``sfj_sort_merge``    k-induction      14       57-169 s
+``sort_merge``           ``sfj_sort_merge``    k-induction      14       246 s
 ``lmax_spacing``         ``sfj_lmax``          k-induction      8        52-173 s
 ``lmax_spacing_reach``   ``sfj_lmax``          Cover            20       121-304 s
 ======================== ===================== ================ ======== ===========
@@ -675,7 +675,11 @@ Proof                    Unit                  Kind             Depth    Run tim
 The run times come from one run of ``dv/formal/run_formal.py`` with every
 proof and test bug in parallel, on 8 cores that other jobs loaded to
 between 10 and 20, so they are upper figures. That run took about 17 minutes, and
-``ttc`` alone took most of it.
+``ttc`` alone took most of it. The figures of ``sort_compact`` (now three
+clocks deep, so depth 4), ``ttc`` (drain to P+60) and their test bugs come
+from a later run with three proofs at a time on 8 cores that other jobs
+loaded to between 27 and 48, and those of ``sort_merge`` (groups merged in
+pairs) and its test bug from a run of their own.
 The two ``lmax_spacing`` rows were timed in runs of their own, with
 ``dv/formal/run_formal.py`` on a proof list of those rows and their test
 bugs, two jobs at a time, while other jobs loaded the 8 cores to about 45.
@@ -714,7 +718,7 @@ from M+2. A swap happens at a marker that locks, or that is in phase 0 of
 crossing 0 while locked, when ``swap_enable`` is high in that clock and a
 request arrived by that clock, and ``SWAP_BUSY`` is then high from M+2 to
 M+49. A ``RESYNC`` acting in clock t (``s_resync`` at the unit) while
-locked, from M+2 on, ignores markers up to P+59 of the slot that contains
+locked, from M+2 on, ignores markers up to P+60 of the slot that contains
 t, and the next marker relocks. Slot s of every issued crossing leaves as a
 token in P+9+s with its slot, group, crossing number and swap bit, and no
 token leaves otherwise. The harness checks ``m_tok`` (without the spy
@@ -741,12 +745,23 @@ ports: a list of 4 instead of 12 (``sfj_defs_small.vh`` redefines
 The bitonic sorter is replaced by a stand-in (``sort_bitonic_stub.sv``)
 that passes its input through with the sorter's latency, and the harness
 feeds groups that are already sorted with empty jets zero, so the sorter
-itself is assumed here. 11 clocks after each group the list must equal the
-best 4 of every jet fed since the last group 0 after a reset, the older
-entry winning ties, sorted and with empty entries zero. With a list of 8
-the proof also passed, in 262 s, and with a list of 12 the first merge into
-a held list did not finish within 2.5 minutes, so neither runs in
-``make formal``.
+itself is assumed here. The merge takes the groups in pairs (2k, 2k+1) and
+relies on the order of the block's tokens, so the harness assumes it:
+groups 0 to 9 only, an even group followed in the next clock by the next
+odd group unless a reset comes between, and an odd group only in the clock
+after the even group before it. The other token fields and the clocks
+between crossings stay free. 11 clocks after each odd group the list must
+equal the best 4 of every jet fed since the last group 0 after a reset, the
+older entry winning ties, sorted and with empty entries zero; it must read
+empty 11 clocks after a group 0 and keep the list after group 2k-1 11
+clocks after group 2k. The harness also asserts that its own full list
+equals the shown one outside a pair, which holds in every reachable state
+and which the induction needs, because idle clocks can hold a state where
+the two differ for any number of clocks. For the earlier merge of one
+group a clock, a list of 8 also passed, in 262 s, and with a list of 12
+the first merge into a held list did not finish within 2.5 minutes, so
+neither ran in ``make formal``. The pair merge has been proved with a
+list of 4 only.
 
 ``lmax_spacing`` proves the spacing invariant of :doc:`interface` (Local
 maxima) through the ports of ``sfj_lmax``, at the full key of a 17-bit
@@ -823,7 +838,8 @@ these differences:
 * the bitonic level twin is bound to every level with its parameters, has
   no reset and checks only clocks whose input is known;
 * the merge twin models the list of 12 from the raw 16-slot groups at the
-  port, so it also covers the sorter in front of the merge;
+  port, so it also covers the sorter in front of the merge, and like the
+  proof it expects the list after the last odd group;
 * the local maxima twin checks all three sizes and holds off while
   ``rst_n`` is low and in the clock after, where the proof checks every
   clock after the first reset. The spacing checks of ``sfj_lmax_chk.sv``
@@ -852,15 +868,15 @@ that test bug leaves no trace.
 ======================== ============================================ ============================== ========
 Bug                      Change in the copy                           Proof that fails               Run time
 ======================== ============================================ ============================== ========
-``compact_short_prefix`` ``LEVELS`` of ``sfj_sort_compact`` is 5, so  ``sort_compact``, size 0,      86 s
+``compact_short_prefix`` ``LEVELS`` of ``sfj_sort_compact`` is 5, so  ``sort_compact``, size 0,      500 s
                          ranks count only the last 32 positions       positions from 0
 ``level_direction``      A bitonic level orders its pairs by          ``sort_bitonic_level``,        5 s
                          ``DISTANCE`` instead of ``BLOCK``            level 1
-``ttc_busy_short``       ``BUSY_LAST`` of ``sfj_ttc`` is 46, a        ``ttc``                        712 s
+``ttc_busy_short``       ``BUSY_LAST`` of ``sfj_ttc`` is 46, a        ``ttc``                        500 s
                          47-clock busy window
 ``rx_xnum_low_byte``     ``sfj_rx_lane`` compares only bits 7:0 of    ``rx_lane``                    43 s
                          the crossing number
-``merge_tie_incoming``   The incoming entry wins a tie in             ``sort_merge``                 under 60 s
+``merge_tie_incoming``   The incoming entry wins a tie in             ``sort_merge``                 13 s
                          ``sfj_sort_merge``
 ``lmax_below_dropped``   A neighbour in the group below imposes       ``lmax_spacing``               82-345 s
                          nothing in ``sfj_lmax_size``

@@ -74,8 +74,8 @@ synth: $(TOP_FILELIST)
 # its RTL. Only exit 0 of eqcheck counts as proved; its verdict goes to
 # eq/verdict.txt, which the layout summary reads together with the flow's
 # reports, so that a failed layout still shows every figure.
-# Units without a module of their own name (sfj_sort) have no single top
-# and are left out unless named.
+# Units without a module of their own name have no single top and are
+# left out unless named.
 unit_has_top = $(shell grep -lsE '^\s*module\s+$(1)\b' $(call filelist_files,rtl/$(1).f))
 PNR_UNITS ?= $(foreach unit,$(patsubst rtl/%.f,%,$(UNIT_FILELISTS)),$(if $(call unit_has_top,$(unit)),$(unit)))
 PNR_DIR := $(BUILD)/pnr
