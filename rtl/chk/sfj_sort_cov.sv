@@ -95,76 +95,38 @@ module sfj_sort_merge_cov_size #(
     $error("SIZE %0d is not a window size", SIZE);
   end
 
-  localparam int SLOTS = `SFJ_SLOTS;
   localparam int LIST = `SFJ_LIST;
   localparam int JET_W = `SFJ_JET_W;
-  localparam int LAG = `SFJ_LAT_BITONIC + `SFJ_LAT_MERGE;
 
-  // Jets of each group until the list that merged them leaves
-  logic [SLOTS*JET_W-1:0] jet_delay[LAG];
-  logic [LIST*JET_W-1:0] list_last;
-  logic [SLOTS*JET_W-1:0] group_jet;
-
-  always_ff @(posedge clk) begin
-    jet_delay[0] <= s_jet;
-    for (int i = 1; i < LAG; i++) jet_delay[i] <= jet_delay[i-1];
-    list_last <= m_list;
-  end
-
-  assign group_jet = jet_delay[LAG-1];
-
-  // Row, column and ET of a jet, the identity that the list keeps
-  function automatic logic [JET_W-1:0] place_of(input logic [JET_W-1:0] jet);
-    place_of = '0;
-    place_of[`SFJ_JET_VALID] = jet[`SFJ_JET_VALID];
-    place_of[`SFJ_JET_ROW] = jet[`SFJ_JET_ROW];
-    place_of[`SFJ_JET_COL] = jet[`SFJ_JET_COL];
-    place_of[`SFJ_JET_ETF] = jet[`SFJ_JET_ETF];
-  endfunction
-
-  // Keep the loops rolled, because unrolled they ran the Verilator build out of memory
-  function automatic logic listed(input logic [JET_W-1:0] jet, input logic [LIST*JET_W-1:0] list);
-    listed = 1'b0;
-    /*verilator unroll_disable*/
-    for (int i = 0; i < LIST; i++) begin
-      if (jet[`SFJ_JET_VALID] && (place_of(list[i*JET_W+:JET_W]) == place_of(jet))) listed = 1'b1;
-    end
-  endfunction
-
-  // Find the ties that the list resolves
+  // Find the ties in the list of a finished crossing
+  // The list is read when the token of group 9 leaves, where it holds the
+  // whole crossing whatever the merge's own cadence. A jet in that list
+  // has stayed listed from its own group on, so two tied jets of different
+  // groups there are a later jet meeting a listed one.
   logic tie_with_list;
   logic tie_in_group_row;
   logic tie_in_group_column;
   logic merged_group;
 
-  assign merged_group = m_tok[`SFJ_TOK_GVALID];
+  assign merged_group = m_tok[`SFJ_TOK_GVALID] && (m_tok[`SFJ_TOK_GROUP] == 4'd9);
 
   always_comb begin
     logic [JET_W-1:0] jet;
     logic [JET_W-1:0] other;
-    other = '0;
     tie_with_list = 1'b0;
     tie_in_group_row = 1'b0;
     tie_in_group_column = 1'b0;
     /*verilator unroll_disable*/
-    for (int i = 0; i < SLOTS; i++) begin
-      jet = group_jet[i*JET_W+:JET_W];
-      if (jet[`SFJ_JET_VALID] && listed(jet, m_list)) begin
-        if (m_tok[`SFJ_TOK_GROUP] != 4'd0) begin
-          /*verilator unroll_disable*/
-          for (int j = 0; j < LIST; j++) begin
-            other = list_last[j*JET_W+:JET_W];
-            if (other[`SFJ_JET_VALID] && (other[`SFJ_JET_ETF] == jet[`SFJ_JET_ETF]) && listed(other, m_list))
-              tie_with_list = 1'b1;
-          end
-        end
-        /*verilator unroll_disable*/
-        for (int j = i + 1; j < SLOTS; j++) begin
-          other = group_jet[j*JET_W+:JET_W];
-          if (other[`SFJ_JET_VALID] && (other[`SFJ_JET_ETF] == jet[`SFJ_JET_ETF]) && listed(other, m_list)) begin
-            if (other[`SFJ_JET_ROW] != jet[`SFJ_JET_ROW]) tie_in_group_row = 1'b1;
-            else tie_in_group_column = 1'b1;
-          end
+    for (int i = 0; i < LIST; i++) begin
+      jet = m_list[i*JET_W+:JET_W];
+      /*verilator unroll_disable*/
+      for (int j = i + 1; j < LIST; j++) begin
+        other = m_list[j*JET_W+:JET_W];
+        if (jet[`SFJ_JET_VALID] && other[`SFJ_JET_VALID] &&
+            (other[`SFJ_JET_ETF] == jet[`SFJ_JET_ETF])) begin
+          if (other[`SFJ_JET_ROW] == jet[`SFJ_JET_ROW]) tie_in_group_column = 1'b1;
+          else if (other[`SFJ_JET_ROW] / 4 == jet[`SFJ_JET_ROW] / 4) tie_in_group_row = 1'b1;
+          else tie_with_list = 1'b1;
         end
       end
     end
