@@ -46,6 +46,7 @@ module sfj_tx (
   localparam [BEAT_W-1:0] ARM_SLOT = 4'd8;
   localparam [BEAT_W-1:0] LAST_SLOT = 4'd11;
   localparam [BEAT_W-1:0] LAST_BEAT = 4'd11;
+  localparam integer BEATS = 12;
 
   // Beats of the frame
   localparam [BEAT_W-1:0] BEAT_HEADER = 4'd0;
@@ -68,14 +69,15 @@ module sfj_tx (
   localparam integer PTR_W = 2;
   localparam integer ENTRY_W = XW + 3 * LANES;
 
-  reg  [          ENTRY_W-1:0] ring_reg       [0:RING-1];
+  reg  [          ENTRY_W-1:0] ring_reg        [0:RING-1];
   reg  [            PTR_W-1:0] write_ptr_reg;
   reg  [            PTR_W-1:0] read_ptr_reg;
   wire [          ENTRY_W-1:0] entry;
   wire [            LANES-1:0] lane_error;
 
   // Frame sequencing
-  reg                          start_reg;
+  wire                         arm;
+  reg  [            BEATS-1:0] beat_enable_reg;
   wire                         start;
   wire                         more;
   wire                         valid_next;
@@ -94,6 +96,10 @@ module sfj_tx (
   // Jet words
   wire [     WORDS*WORD_W-1:0] word;
   reg  [HOLD_WORDS*WORD_W-1:0] word_reg;
+
+  // Content of each beat
+  reg  [               OW-1:0] header_beat;
+  reg  [               OW-1:0] sums_beat;
 
   // Output registers and CRC
   reg  [               OW-1:0] out_data_reg;
@@ -148,7 +154,8 @@ module sfj_tx (
   // Start a frame two slots before the list is final
   // The start is taken from slot 8 a clock ahead, so that no input of this
   // clock steers the whole beat.
-  assign start = start_reg;
+  assign arm = s_tok[`SFJ_TOK_VALID] & (s_tok[`SFJ_TOK_SLOT] == ARM_SLOT);
+  assign start = beat_enable_reg[BEAT_HEADER];
   assign more = out_valid_reg & (out_beat_reg != LAST_BEAT);
   assign valid_next = start | more;
   assign beat_next = start ? BEAT_HEADER : (more ? out_beat_reg + 1'b1 : BEAT_HEADER);
@@ -239,8 +246,20 @@ module sfj_tx (
     end
   endgenerate
 
+  // Step the beat enables a clock ahead
+  // Bit k is set in the clock that assembles beat k, the same as valid_next
+  // with beat_next equal to k, so the beat select below is an AND-OR of
+  // registers instead of a decode of out_beat_reg.
   always @(posedge clk) begin
-    if (beat_next == BEAT_LIST0) begin
+    if (!rst_n) begin
+      beat_enable_reg <= {BEATS{1'b0}};
+    end else begin
+      beat_enable_reg <= {beat_enable_reg[BEATS-2:0] & {(BEATS - 1) {~arm}}, arm};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (beat_enable_reg[BEAT_LIST0]) begin
       word_reg <= word[HEAD_WORDS*WORD_W+:HOLD_WORDS*WORD_W];
     end
   end
@@ -256,52 +275,57 @@ module sfj_tx (
     end
   endgenerate
 
+  // Lay out the header and the sums
+  always @* begin : lay_out
+    integer size;
+    header_beat = {OW{1'b0}};
+    header_beat[0+:XW] = entry[3*LANES+:XW];
+    header_beat[LANE_W+:LANES] = entry[0+:LANES];
+    header_beat[2*LANE_W+:LANES] = entry[LANES+:LANES];
+    header_beat[3*LANE_W+:LANES] = entry[2*LANES+:LANES];
+    sums_beat = {OW{1'b0}};
+    for (size = 0; size < NS; size = size + 1) begin
+      sums_beat[size*LANE_W+:SUM_W] = total_sum[size*SUM_W+:SUM_W];
+      sums_beat[size*LANE_W+WORD_W+:NTHR*COUNT_W] = total_count[size*NTHR*COUNT_W+:NTHR*COUNT_W];
+    end
+  end
+
   // Assemble the next beat
   always @* begin : assemble
-    integer size;
+    integer beat;
+    reg [OW-1:0] content;
     out_data_next = {OW{1'b0}};
-    if (valid_next) begin
-      case (beat_next)
-        BEAT_HEADER: begin
-          out_data_next[0+:XW] = entry[3*LANES+:XW];
-          out_data_next[LANE_W+:LANES] = entry[0+:LANES];
-          out_data_next[2*LANE_W+:LANES] = entry[LANES+:LANES];
-          out_data_next[3*LANE_W+:LANES] = entry[2*LANES+:LANES];
-        end
-        BEAT_SUMS: begin
-          for (size = 0; size < NS; size = size + 1) begin
-            out_data_next[size*LANE_W+:SUM_W] = total_sum[size*SUM_W+:SUM_W];
-            out_data_next[size*LANE_W+WORD_W+:NTHR*COUNT_W] =
-                total_count[size*NTHR*COUNT_W+:NTHR*COUNT_W];
-          end
-        end
-        BEAT_LIST0: out_data_next = word[0+:OW];
-        BEAT_LIST0_TAIL: out_data_next[0+:TAIL_W] = word_reg[0+:TAIL_W];
-        BEAT_LIST1: out_data_next = word_reg[(NLIST-HEAD_WORDS)*WORD_W+:OW];
-        BEAT_LIST1_TAIL: out_data_next[0+:TAIL_W] = word_reg[NLIST*WORD_W+:TAIL_W];
-        BEAT_LIST2: out_data_next = word_reg[(2*NLIST-HEAD_WORDS)*WORD_W+:OW];
-        BEAT_LIST2_TAIL: out_data_next[0+:TAIL_W] = word_reg[2*NLIST*WORD_W+:TAIL_W];
-        BEAT_CRC: out_data_next[0+:CRC_W] = ~crc_next;
-        default: out_data_next = {OW{1'b0}};
+    for (beat = 0; beat < BEATS; beat = beat + 1) begin
+      content = {OW{1'b0}};
+      case (beat[BEAT_W-1:0])
+        BEAT_HEADER: content = header_beat;
+        BEAT_SUMS: content = sums_beat;
+        BEAT_LIST0: content = word[0+:OW];
+        BEAT_LIST0_TAIL: content[0+:TAIL_W] = word_reg[0+:TAIL_W];
+        BEAT_LIST1: content = word_reg[(NLIST-HEAD_WORDS)*WORD_W+:OW];
+        BEAT_LIST1_TAIL: content[0+:TAIL_W] = word_reg[NLIST*WORD_W+:TAIL_W];
+        BEAT_LIST2: content = word_reg[(2*NLIST-HEAD_WORDS)*WORD_W+:OW];
+        BEAT_LIST2_TAIL: content[0+:TAIL_W] = word_reg[2*NLIST*WORD_W+:TAIL_W];
+        BEAT_CRC: content[0+:CRC_W] = ~crc_next;
+        default: content = {OW{1'b0}};
       endcase
+      out_data_next = out_data_next | ({OW{beat_enable_reg[beat]}} & content);
     end
   end
 
   // Register the outputs
   always @(posedge clk) begin
     if (!rst_n) begin
-      out_data_reg <= {OW{1'b0}};
+      out_data_reg  <= {OW{1'b0}};
       out_valid_reg <= 1'b0;
       out_first_reg <= 1'b0;
-      start_reg <= 1'b0;
-      out_beat_reg <= {BEAT_W{1'b0}};
+      out_beat_reg  <= {BEAT_W{1'b0}};
       frame_tok_reg <= {TW{1'b0}};
     end else begin
-      out_data_reg <= out_data_next;
+      out_data_reg  <= out_data_next;
       out_valid_reg <= valid_next;
       out_first_reg <= start;
-      start_reg <= s_tok[`SFJ_TOK_VALID] & (s_tok[`SFJ_TOK_SLOT] == ARM_SLOT);
-      out_beat_reg <= beat_next;
+      out_beat_reg  <= beat_next;
       frame_tok_reg <= frame_tok_next;
     end
   end
