@@ -44,33 +44,34 @@ module sfj_cal (
   localparam integer ETF_W = `SFJ_JET_ET_W;
   localparam integer HIGH_W = PRODUCT_W - SHIFT;
   localparam integer SLOTS = NS * NSLOT;
-  localparam integer ROUND_W = HIGH_W + 1;
   localparam integer ADD_W = SHIFT + 1;
+  localparam integer CANDIDATES = 3;
+  localparam [ADD_W-1:0] TWO = 2;
 
   // Active configuration
-  reg  [            EDGE_BITS-1:0] edge_reg;
-  reg  [            COEF_BITS-1:0] coef_reg;
-  wire                             cfg_load;
+  reg  [             EDGE_BITS-1:0] edge_reg;
+  reg  [             COEF_BITS-1:0] coef_reg;
+  wire                              cfg_load;
 
   // Pipeline
-  reg  [                   TW-1:0] select_tok_reg;
-  reg  [                   TW-1:0] part_tok_reg;
-  reg  [                   TW-1:0] product_tok_reg;
-  reg  [                   TW-1:0] tok_reg;
-  reg  [         NS*ROW_COEFS-1:0] row_coef;
-  reg  [         NS*ROW_COEFS-1:0] row_coef_reg;
-  reg  [        SLOTS*ET_BINS-1:0] bin_reg;
-  reg  [             SLOTS*UW-1:0] etsub_reg;
-  reg  [          SLOTS*TAG_W-1:0] select_tag_reg;
-  reg  [SLOTS*PART_ROWS*ROW_W-1:0] part_row_reg;
-  reg  [          SLOTS*TAG_W-1:0] part_tag_reg;
-  reg  [                SLOTS-1:0] carry_in_reg;
-  reg  [                SLOTS-1:0] round_up_reg;
-  reg  [         SLOTS*HIGH_W-1:0] sum_high_reg;
-  reg  [         SLOTS*HIGH_W-1:0] carry_high_reg;
-  reg  [          SLOTS*TAG_W-1:0] product_tag_reg;
-  wire [             SLOTS*JW-1:0] jet_next;
-  reg  [             SLOTS*JW-1:0] jet_reg;
+  reg  [                    TW-1:0] select_tok_reg;
+  reg  [                    TW-1:0] part_tok_reg;
+  reg  [                    TW-1:0] product_tok_reg;
+  reg  [                    TW-1:0] tok_reg;
+  reg  [          NS*ROW_COEFS-1:0] row_coef;
+  reg  [          NS*ROW_COEFS-1:0] row_coef_reg;
+  reg  [         SLOTS*ET_BINS-1:0] bin_reg;
+  reg  [              SLOTS*UW-1:0] etsub_reg;
+  reg  [           SLOTS*TAG_W-1:0] select_tag_reg;
+  reg  [ SLOTS*PART_ROWS*ROW_W-1:0] part_row_reg;
+  reg  [           SLOTS*TAG_W-1:0] part_tag_reg;
+  reg  [                 SLOTS-1:0] carry_in_reg;
+  reg  [                 SLOTS-1:0] round_up_reg;
+  reg  [SLOTS*CANDIDATES*ETF_W-1:0] candidate_low_reg;
+  reg  [      SLOTS*CANDIDATES-1:0] candidate_overflow_reg;
+  reg  [           SLOTS*TAG_W-1:0] product_tag_reg;
+  wire [              SLOTS*JW-1:0] jet_next;
+  reg  [              SLOTS*JW-1:0] jet_reg;
 
   // Compare with a parallel prefix borrow
   // The synthesis maps a plain comparison to a ripple chain, which leaves
@@ -279,41 +280,72 @@ module sfj_cal (
       // of the lowest bits and the carry from the fraction.
       assign odd = sum_row[SHIFT] ^ carry_row[SHIFT] ^ fraction[SHIFT];
 
+      // Add the integer bits for each increment
+      // The carry of the fraction and the rounding add 0, 1 or 2 to the
+      // integer bits. All three sums and their overflow are formed here,
+      // beside the fraction adder, so the next clock only selects and
+      // saturates.
+      wire [           ADD_W-1:0] high_first;
+      wire [           ADD_W-1:0] high_second;
+      wire [           ADD_W-1:0] two_first;
+      wire [           ADD_W-1:0] two_second;
+      wire [CANDIDATES*ADD_W-1:0] candidate;
+      reg  [CANDIDATES*ETF_W-1:0] candidate_low;
+      reg  [      CANDIDATES-1:0] candidate_overflow;
+      assign high_first = {{(ADD_W - HIGH_W) {1'b0}}, sum_row[SHIFT+:HIGH_W]};
+      assign high_second = {{(ADD_W - HIGH_W) {1'b0}}, carry_row[SHIFT+:HIGH_W]};
+      assign two_first = high_first ^ high_second ^ TWO;
+      assign two_second = {
+        (high_first[ADD_W-2:0] & high_second[ADD_W-2:0]) |
+            ((high_first[ADD_W-2:0] | high_second[ADD_W-2:0]) & TWO[ADD_W-2:0]),
+        1'b0
+      };
+      assign candidate[0+:ADD_W] = prefix_add(high_first, high_second, 1'b0);
+      assign candidate[ADD_W+:ADD_W] = prefix_add(high_first, high_second, 1'b1);
+      assign candidate[2*ADD_W+:ADD_W] = prefix_add(two_first, two_second, 1'b0);
+
+      // Split each sum at the ET field
+      always @* begin : split
+        integer k;
+        reg [ADD_W-1:0] total;
+        for (k = 0; k < CANDIDATES; k = k + 1) begin
+          total = candidate[k*ADD_W+:ADD_W];
+          candidate_overflow[k] = |total[ADD_W-1:ETF_W];
+          candidate_low[k*ETF_W+:ETF_W] = total[ETF_W-1:0];
+        end
+      end
+
       always @(posedge clk) begin
         carry_in_reg[i] <= fraction[SHIFT];
         round_up_reg[i] <= fraction[SHIFT-1] & (odd | (|fraction[SHIFT-2:0]));
-        sum_high_reg[i*HIGH_W+:HIGH_W] <= sum_row[SHIFT+:HIGH_W];
-        carry_high_reg[i*HIGH_W+:HIGH_W] <= carry_row[SHIFT+:HIGH_W];
+        candidate_low_reg[i*CANDIDATES*ETF_W+:CANDIDATES*ETF_W] <= candidate_low;
+        candidate_overflow_reg[i*CANDIDATES+:CANDIDATES] <= candidate_overflow;
       end
 
-      // Round to nearest even and saturate
-      // The rounding increment joins the addition of the integer bits.
-      wire [HIGH_W-1:0] sum_high;
-      wire [HIGH_W-1:0] carry_high;
-      wire              carry_in;
-      wire              round_up;
-      wire [HIGH_W-1:0] round_sum;
-      wire [HIGH_W-1:0] round_carry;
-      wire [ ADD_W-1:0] round_first;
-      wire [ ADD_W-1:0] round_second;
-      wire [ ADD_W-1:0] rounded;
-      wire              overflow;
-      wire [ ETF_W-1:0] etf;
-      wire [ TAG_W-1:0] tag;
-      assign sum_high = sum_high_reg[i*HIGH_W+:HIGH_W];
-      assign carry_high = carry_high_reg[i*HIGH_W+:HIGH_W];
+      // Select the sum of the increment and saturate
+      wire                  carry_in;
+      wire                  round_up;
+      wire [CANDIDATES-1:0] pick;
+      reg  [     ETF_W-1:0] low;
+      reg                   overflow;
+      wire [     ETF_W-1:0] etf;
+      wire [     TAG_W-1:0] tag;
       assign carry_in = carry_in_reg[i];
       assign round_up = round_up_reg[i];
+      assign pick = {carry_in & round_up, carry_in ^ round_up, ~(carry_in | round_up)};
 
-      // Fold the rounding increment in with one carry-save adder
-      assign round_sum = sum_high ^ carry_high ^ {{(HIGH_W - 1) {1'b0}}, round_up};
-      assign round_carry = (sum_high & carry_high) |
-          ((sum_high | carry_high) & {{(HIGH_W - 1) {1'b0}}, round_up});
-      assign round_first = {{(ADD_W - HIGH_W) {1'b0}}, round_sum};
-      assign round_second = {{(ADD_W - ROUND_W) {1'b0}}, round_carry, 1'b0};
-      assign rounded = prefix_add(round_first, round_second, carry_in);
-      assign overflow = |rounded[ADD_W-1:ETF_W];
-      assign etf = overflow ? `SFJ_JET_ET_MAX : rounded[ETF_W-1:0];
+      always @* begin : select
+        integer k;
+        low = {ETF_W{1'b0}};
+        overflow = 1'b0;
+        for (k = 0; k < CANDIDATES; k = k + 1) begin
+          low = low | ({ETF_W{pick[k]}} & candidate_low_reg[(i*CANDIDATES+k)*ETF_W+:ETF_W]);
+          overflow = overflow | (pick[k] & candidate_overflow_reg[i*CANDIDATES+k]);
+        end
+      end
+
+      assign etf = overflow ? `SFJ_JET_ET_MAX : low;
+
       assign tag = product_tag_reg[i*TAG_W+:TAG_W];
       assign jet_next[i*JW+:JW] = tag[`SFJ_JET_VALID] ?
           {etf, tag[TAG_W-1:`SFJ_JET_BAD], tag[`SFJ_JET_SAT] | overflow, 1'b1} : {JW{1'b0}};
