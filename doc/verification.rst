@@ -868,3 +868,10 @@ register), ``m025`` (the compactor slot select was rewritten) and ``m034``
 (the pileup clamp takes its sign from a carry tree). Each was killed while
 its line existed. ``m032`` to ``m037`` were drawn in their place by
 ``make mutants-draw``.
+
+After that run the output unit's list word hold was changed to load on its
+beat enable, so the line of ``m026`` is gone and the row left the table.
+``m038``, on the new line, was drawn in its place by ``make mutants-draw``.
+The rows of ``sfj_cal`` and ``sfj_tx`` were then run on their own in the
+four-state simulator: ``m021``, ``m032`` and ``m038`` were killed and
+``m027`` was not run (waived).
