@@ -308,7 +308,6 @@ module sfj_csr (
       .rst_n        (rst_n),
       .s_word_addr  (word_addr),
       .s_write      (s_apb_pwrite),
-      .s_access_addr(access_addr_reg),
       .s_write_apply(write_apply),
       .s_wdata      (wdata_reg),
       .s_wmask      (write_mask),

@@ -6,7 +6,6 @@ module sfj_csr_cfg (
     input  wire                                   rst_n,
     input  wire [            `SFJ_APB_ADDR_W-3:0] s_word_addr,
     input  wire                                   s_write,
-    input  wire [            `SFJ_APB_ADDR_W-3:0] s_access_addr,
     input  wire                                   s_write_apply,
     input  wire [                           31:0] s_wdata,
     input  wire [                           31:0] s_wmask,
@@ -97,69 +96,103 @@ module sfj_csr_cfg (
   // Refuse shadow writes while a swap is busy
   assign m_refuse = m_hit & s_write & s_swap_busy;
 
-  // Decode the access address, one select per register word
-  wire access_edge = (s_access_addr[WORD_ADDR_W-1:6] == PAGE_EDGE) & ~s_access_addr[5];
-  wire access_mask = s_access_addr[WORD_ADDR_W-1:6] == PAGE_MASK;
-  wire access_coef = s_access_addr[WORD_ADDR_W-1:8] == PAGE_COEF;
+  // Decode the setup address, one select per register word
+  wire setup_edge = (s_word_addr[WORD_ADDR_W-1:6] == PAGE_EDGE) & ~s_word_addr[5];
+  wire setup_mask = s_word_addr[WORD_ADDR_W-1:6] == PAGE_MASK;
+  wire setup_coef = s_word_addr[WORD_ADDR_W-1:8] == PAGE_COEF;
 
-  reg noise_sel;
-  reg cap_sel;
-  reg [SIZES-1:0] seed_sel;
-  reg [SIZES-1:0] sum_thr_sel;
-  reg [CNT_THRS-1:0] cnt_thr_sel;
-  reg [EDGES-1:0] edge_sel;
-  reg [MASK_WORDS-1:0] mask_sel;
-  reg [COEFS-1:0] coef_sel;
+  reg noise_sel_next;
+  reg cap_sel_next;
+  reg [SIZES-1:0] seed_sel_next;
+  reg [SIZES-1:0] sum_thr_sel_next;
+  reg [CNT_THRS-1:0] cnt_thr_sel_next;
+  reg [EDGES-1:0] edge_sel_next;
+  reg [MASK_WORDS-1:0] mask_sel_next;
+  reg [COEFS-1:0] coef_sel_next;
   integer size;
   integer number;
   always @* begin
-    noise_sel = s_access_addr == ADDR_NOISE;
-    cap_sel   = s_access_addr == ADDR_CAP;
+    noise_sel_next = s_word_addr == ADDR_NOISE;
+    cap_sel_next   = s_word_addr == ADDR_CAP;
     for (index = 0; index < SIZES; index = index + 1) begin
-      seed_sel[index]    = s_access_addr == ADDR_SEED + index[WORD_ADDR_W-1:0];
-      sum_thr_sel[index] = s_access_addr == ADDR_SUM_THR + index[WORD_ADDR_W-1:0];
+      seed_sel_next[index]    = s_word_addr == ADDR_SEED + index[WORD_ADDR_W-1:0];
+      sum_thr_sel_next[index] = s_word_addr == ADDR_SUM_THR + index[WORD_ADDR_W-1:0];
     end
     for (index = 0; index < CNT_THRS; index = index + 1) begin
-      cnt_thr_sel[index] = s_access_addr == ADDR_CNT_THR + index[WORD_ADDR_W-1:0];
+      cnt_thr_sel_next[index] = s_word_addr == ADDR_CNT_THR + index[WORD_ADDR_W-1:0];
     end
     for (size = 0; size < SIZES; size = size + 1) begin
       for (number = 0; number < EDGES_PER_SIZE; number = number + 1) begin
-        edge_sel[EDGES_PER_SIZE*size+number] = access_edge &
-                                               (s_access_addr[4:0] == {size[1:0], number[2:0]});
+        edge_sel_next[EDGES_PER_SIZE*size+number] = setup_edge &
+                                                    (s_word_addr[4:0] == {size[1:0], number[2:0]});
       end
     end
     for (index = 0; index < MASK_WORDS; index = index + 1) begin
-      mask_sel[index] = access_mask & (s_access_addr[5:0] == index[5:0]);
+      mask_sel_next[index] = setup_mask & (s_word_addr[5:0] == index[5:0]);
     end
     for (index = 0; index < COEFS; index = index + 1) begin
-      coef_sel[index] = access_coef & (s_access_addr[7:0] == index[7:0]);
+      coef_sel_next[index] = setup_coef & (s_word_addr[7:0] == index[7:0]);
+    end
+  end
+
+  // Hold the selects for the access phase
+  // They are taken every clock, as the stored address is, so in the access
+  // clock they name the word of the setup clock and the wide write enables
+  // start from flip-flops.
+  reg noise_sel_reg;
+  reg cap_sel_reg;
+  reg [SIZES-1:0] seed_sel_reg;
+  reg [SIZES-1:0] sum_thr_sel_reg;
+  reg [CNT_THRS-1:0] cnt_thr_sel_reg;
+  reg [EDGES-1:0] edge_sel_reg;
+  reg [MASK_WORDS-1:0] mask_sel_reg;
+  reg [COEFS-1:0] coef_sel_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      noise_sel_reg   <= 1'b0;
+      cap_sel_reg     <= 1'b0;
+      seed_sel_reg    <= {SIZES{1'b0}};
+      sum_thr_sel_reg <= {SIZES{1'b0}};
+      cnt_thr_sel_reg <= {CNT_THRS{1'b0}};
+      edge_sel_reg    <= {EDGES{1'b0}};
+      mask_sel_reg    <= {MASK_WORDS{1'b0}};
+      coef_sel_reg    <= {COEFS{1'b0}};
+    end else begin
+      noise_sel_reg   <= noise_sel_next;
+      cap_sel_reg     <= cap_sel_next;
+      seed_sel_reg    <= seed_sel_next;
+      sum_thr_sel_reg <= sum_thr_sel_next;
+      cnt_thr_sel_reg <= cnt_thr_sel_next;
+      edge_sel_reg    <= edge_sel_next;
+      mask_sel_reg    <= mask_sel_next;
+      coef_sel_reg    <= coef_sel_next;
     end
   end
 
   // Read the addressed register
   // The selects are exclusive, so the words are ORed rather than prioritized.
   always @* begin
-    m_rdata = ({32{noise_sel}} & {{(32 - ET_W) {1'b0}}, noise_reg}) |
-              ({32{cap_sel}} & {{(32 - ET_W) {1'b0}}, cap_reg});
+    m_rdata = ({32{noise_sel_reg}} & {{(32 - ET_W) {1'b0}}, noise_reg}) |
+              ({32{cap_sel_reg}} & {{(32 - ET_W) {1'b0}}, cap_reg});
     for (index = 0; index < SIZES; index = index + 1) begin
-      m_rdata = m_rdata | ({32{seed_sel[index]}} & {{(32 - ET_W) {1'b0}}, seed_reg[ET_W*index+:ET_W]});
+      m_rdata = m_rdata | ({32{seed_sel_reg[index]}} & {{(32 - ET_W) {1'b0}}, seed_reg[ET_W*index+:ET_W]});
       m_rdata = m_rdata |
-                ({32{sum_thr_sel[index]}} & {{(32 - THR_W) {1'b0}}, sum_thr_reg[THR_W*index+:THR_W]});
+                ({32{sum_thr_sel_reg[index]}} & {{(32 - THR_W) {1'b0}}, sum_thr_reg[THR_W*index+:THR_W]});
     end
     for (index = 0; index < CNT_THRS; index = index + 1) begin
       m_rdata = m_rdata |
-                ({32{cnt_thr_sel[index]}} & {{(32 - THR_W) {1'b0}}, cnt_thr_reg[THR_W*index+:THR_W]});
+                ({32{cnt_thr_sel_reg[index]}} & {{(32 - THR_W) {1'b0}}, cnt_thr_reg[THR_W*index+:THR_W]});
     end
     for (index = 0; index < EDGES; index = index + 1) begin
       m_rdata = m_rdata |
-                ({32{edge_sel[index]}} & {{(32 - EDGE_W) {1'b0}}, edge_reg[EDGE_W*index+:EDGE_W]});
+                ({32{edge_sel_reg[index]}} & {{(32 - EDGE_W) {1'b0}}, edge_reg[EDGE_W*index+:EDGE_W]});
     end
     for (index = 0; index < MASK_WORDS; index = index + 1) begin
-      m_rdata = m_rdata | ({32{mask_sel[index]}} & mask_reg[32*index+:32]);
+      m_rdata = m_rdata | ({32{mask_sel_reg[index]}} & mask_reg[32*index+:32]);
     end
     for (index = 0; index < COEFS; index = index + 1) begin
       m_rdata = m_rdata |
-                ({32{coef_sel[index]}} & {{(32 - COEF_W) {1'b0}}, coef_reg[COEF_W*index+:COEF_W]});
+                ({32{coef_sel_reg[index]}} & {{(32 - COEF_W) {1'b0}}, coef_reg[COEF_W*index+:COEF_W]});
     end
   end
 
@@ -175,44 +208,44 @@ module sfj_csr_cfg (
       mask_reg    <= {MASK_BITS{1'b0}};
       coef_reg    <= {COEFS{COEF_RESET}};
     end else if (s_write_apply) begin
-      if (noise_sel) begin
+      if (noise_sel_reg) begin
         noise_reg <= (noise_reg & ~s_wmask[ET_W-1:0]) | (s_wdata[ET_W-1:0] & s_wmask[ET_W-1:0]);
       end
-      if (cap_sel) begin
+      if (cap_sel_reg) begin
         cap_reg <= (cap_reg & ~s_wmask[ET_W-1:0]) | (s_wdata[ET_W-1:0] & s_wmask[ET_W-1:0]);
       end
       for (index = 0; index < SIZES; index = index + 1) begin
-        if (seed_sel[index]) begin
+        if (seed_sel_reg[index]) begin
           seed_reg[ET_W*index+:ET_W] <= (seed_reg[ET_W*index+:ET_W] & ~s_wmask[ET_W-1:0]) |
                                         (s_wdata[ET_W-1:0] & s_wmask[ET_W-1:0]);
         end
-        if (sum_thr_sel[index]) begin
+        if (sum_thr_sel_reg[index]) begin
           sum_thr_reg[THR_W*index+:THR_W] <= (sum_thr_reg[THR_W*index+:THR_W] &
                                               ~s_wmask[THR_W-1:0]) |
                                              (s_wdata[THR_W-1:0] & s_wmask[THR_W-1:0]);
         end
       end
       for (index = 0; index < CNT_THRS; index = index + 1) begin
-        if (cnt_thr_sel[index]) begin
+        if (cnt_thr_sel_reg[index]) begin
           cnt_thr_reg[THR_W*index+:THR_W] <= (cnt_thr_reg[THR_W*index+:THR_W] &
                                               ~s_wmask[THR_W-1:0]) |
                                              (s_wdata[THR_W-1:0] & s_wmask[THR_W-1:0]);
         end
       end
       for (index = 0; index < EDGES; index = index + 1) begin
-        if (edge_sel[index]) begin
+        if (edge_sel_reg[index]) begin
           edge_reg[EDGE_W*index+:EDGE_W] <= (edge_reg[EDGE_W*index+:EDGE_W] &
                                              ~s_wmask[EDGE_W-1:0]) |
                                             (s_wdata[EDGE_W-1:0] & s_wmask[EDGE_W-1:0]);
         end
       end
       for (index = 0; index < MASK_WORDS; index = index + 1) begin
-        if (mask_sel[index]) begin
+        if (mask_sel_reg[index]) begin
           mask_reg[32*index+:32] <= (mask_reg[32*index+:32] & ~s_wmask) | (s_wdata & s_wmask);
         end
       end
       for (index = 0; index < COEFS; index = index + 1) begin
-        if (coef_sel[index]) begin
+        if (coef_sel_reg[index]) begin
           coef_reg[COEF_W*index+:COEF_W] <= (coef_reg[COEF_W*index+:COEF_W] &
                                              ~s_wmask[COEF_W-1:0]) |
                                             (s_wdata[COEF_W-1:0] & s_wmask[COEF_W-1:0]);
