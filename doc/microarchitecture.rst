@@ -91,8 +91,10 @@ APB timing
 
 The setup phase decides whether a transfer is a write, a register read or
 a spy memory access, decides ``s_apb_pslverr``, and stores the address,
-data and strobes. A write is answered in the first access clock and
-applied at its end. A register read waits one clock: in the first access
+data and strobes. The address of the shadow registers is also decoded in
+that clock into one stored select per register word, so that the access
+clock only ANDs a select with the write strobe. A write is answered in the
+first access clock and applied at its end. A register read waits one clock: in the first access
 clock the read word is selected from the stored address and registered,
 and in the second it leaves from that register with ``s_apb_pready``. The
 values it selects are those of the setup clock, because status is copied

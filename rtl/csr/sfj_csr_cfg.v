@@ -101,6 +101,18 @@ module sfj_csr_cfg (
   wire setup_mask = s_word_addr[WORD_ADDR_W-1:6] == PAGE_MASK;
   wire setup_coef = s_word_addr[WORD_ADDR_W-1:8] == PAGE_COEF;
 
+  // Split the word index into one-hot nibbles
+  // Every select is an AND of a page and two nibble lines, which keeps the
+  // load on the address inputs small in the setup clock.
+  reg [15:0] index_low;
+  reg [15:0] index_high;
+  always @* begin
+    for (index = 0; index < 16; index = index + 1) begin
+      index_low[index]  = s_word_addr[3:0] == index[3:0];
+      index_high[index] = s_word_addr[7:4] == index[3:0];
+    end
+  end
+
   reg noise_sel_next;
   reg cap_sel_next;
   reg [SIZES-1:0] seed_sel_next;
@@ -128,10 +140,10 @@ module sfj_csr_cfg (
       end
     end
     for (index = 0; index < MASK_WORDS; index = index + 1) begin
-      mask_sel_next[index] = setup_mask & (s_word_addr[5:0] == index[5:0]);
+      mask_sel_next[index] = setup_mask & (s_word_addr[5:4] == index[5:4]) & index_low[index%16];
     end
     for (index = 0; index < COEFS; index = index + 1) begin
-      coef_sel_next[index] = setup_coef & (s_word_addr[7:0] == index[7:0]);
+      coef_sel_next[index] = setup_coef & index_high[index/16] & index_low[index%16];
     end
   end
 
