@@ -184,6 +184,8 @@ module sfj_sort_compact (
       end
 
       // Find the position of each rank and register the match
+      // The matches carry the valid bits of the slots, so they are reset
+      // like the candidates that feed them.
       // Ranks are unique, so each slot matches at most one position.
       // Position i holds rank i+1 at most, so slot k looks at positions k
       // and up, and the matches below are constant zero.
@@ -193,13 +195,17 @@ module sfj_sort_compact (
           if (pos >= slot) begin : g_reach
             reg hit_reg;
             always @(posedge clk) begin
-              hit_reg <= cand_reg[pos] & sum_is(
-                  term[pos*RANK_W+:RANK_W],
-                  term[(CORE+pos)*RANK_W+:RANK_W],
-                  term[(2*CORE+pos)*RANK_W+:RANK_W],
-                  term[(3*CORE+pos)*RANK_W+:RANK_W],
-                  RANK
-              );
+              if (!rst_n) begin
+                hit_reg <= 1'b0;
+              end else begin
+                hit_reg <= cand_reg[pos] & sum_is(
+                    term[pos*RANK_W+:RANK_W],
+                    term[(CORE+pos)*RANK_W+:RANK_W],
+                    term[(2*CORE+pos)*RANK_W+:RANK_W],
+                    term[(3*CORE+pos)*RANK_W+:RANK_W],
+                    RANK
+                );
+              end
             end
             assign hit_all[slot*CORE+pos] = hit_reg;
           end else begin : g_short
