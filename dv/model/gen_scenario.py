@@ -102,6 +102,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import corner_cases  # noqa: E402
 import sfj_events  # noqa: E402
 from sfj_events import LANES, ROWS  # noqa: E402
+from sfj_model import FIRST_BEAT, LAST_BEAT, RESYNC_IGNORE  # noqa: E402
 
 # Registers
 CTRL = 0x0004
@@ -193,10 +194,15 @@ def transfer_length(addr):
     return APB_SPACING
 
 
+# Clocks after the last slot, so that the file ends in the clock after the
+# last beat of a frame of a crossing on the slot grid
+TAIL = 96 + (LAST_BEAT + 1) % 12
+
+
 class Scenario:
     """An event file under construction, with APB spacing kept."""
 
-    def __init__(self, name, seed, slots, reset=4, idle=8, end=96):
+    def __init__(self, name, seed, slots, reset=4, idle=8, end=TAIL):
         self.name = name
         self.rng = np.random.default_rng(seed)
         self.events = sfj_events.Events(slots, reset, idle, end)
@@ -901,7 +907,7 @@ def scenario_resync(sc, crossings):
         sc.note(last_slot, f"RESYNC acts in phase {phase}{', swap pending' if with_swap else ''}")
         sc.read(act + 2, STATUS)
         sc.read(act + 6, CROSSING)
-        drain_end = sc.clock(last_slot) + 59
+        drain_end = sc.clock(last_slot) + RESYNC_IGNORE
         if episode % 3 == 0:
             sc.mark(last_slot + 2, 0)
             sc.note(last_slot + 2, "marker inside the drain, ignored")
@@ -916,7 +922,8 @@ def scenario_resync(sc, crossings):
             sc.write(sc.clock(last_slot, 0) + 62, CTRL, LAT_CLEAR)
             sc.read(sc.clock(last_slot, 0) + 70, LATENCY)
             sc.note(last_slot, "LAT_CLEAR while no frame leaves")
-        relock = last_slot + 5 + (episode % 2) * 2
+        # Relock in the first slot after the drain, or two slots later
+        relock = (drain_end - sc.events.base) // 12 + 1 + (episode % 2) * 2
         if relock * 12 <= drain_end - sc.events.base:
             raise ValueError("resync: relock inside the drain")
         sc.mark(relock)
@@ -1621,7 +1628,7 @@ def grid_mark(sc, clock, text):
 def align_end(sc, grid):
     """Lengthen the end of the file so that no frame of the grid straddles it."""
     events = sc.events
-    events.end += (grid - events.clocks) % 12
+    events.end += (grid + LAST_BEAT + 1 - events.clocks) % 12
 
 
 def grid_reset(sc, clock, count, text):
@@ -1664,7 +1671,7 @@ def scenario_reset_frame(sc, crossings):
         # Traffic of this epoch: a register write, a LATENCY read once frames leave
         if before:
             sc.write(grid + 12 + 3, *before)
-        sc.read(grid + 48 + 12 * 2 + 6, LATENCY)
+        sc.read(grid + FIRST_BEAT + 12 * 2 + 6, LATENCY)
         if access[1] == MARKER_ERRORS:
             slot, phase = sc.events.locate(grid + 12 * 2 + 5)
             sc.mark(slot, phase)
@@ -1672,7 +1679,7 @@ def scenario_reset_frame(sc, crossings):
             sc.read(grid + 12 * 4 + 3, MARKER_ERRORS)
 
         # Reset in the given beat of the frame of crossing 6
-        reset = grid + 12 * 6 + 48 + beat
+        reset = grid + 12 * 6 + FIRST_BEAT + beat
         restart = grid_reset(sc, reset, length,
                              f"reset for {length} clocks from beat {beat} of the frame of crossing 6")
 
@@ -1687,8 +1694,8 @@ def scenario_reset_frame(sc, crossings):
         if addr == STATUS:
             sc.read(restart + 8, STATUS)
         grid = restart
-    sc.read(grid + 48 + 12 * 3 + 5, LATENCY)
-    sc.read(grid + 48 + 12 * 3 + 9, STATUS)
+    sc.read(grid + FIRST_BEAT + 12 * 3 + 5, LATENCY)
+    sc.read(grid + FIRST_BEAT + 12 * 3 + 9, STATUS)
     align_end(sc, grid)
 
 
