@@ -131,3 +131,18 @@ names the test or run that covers the case. Tests are those of
      - A receiver enters a frame only on the header marker together with
        the expected crossing number, in phases 0 to 6.
      - ``stuck_tower``
+   * - A ``RESYNC`` in the slot of crossing n (phase 0 in clock P) and an
+       orbit marker in P+60. The block ignores that marker, because P+60
+       carries the last beat of the frame at a latency of 38. The reference
+       model still times frames for a latency of 37 (beat 0 at P+48, last
+       beat at P+59, drain to P+59), so it relocks on that marker and
+       expects crossings that the block never issues. The same constants
+       make it expect ``LATENCY`` 37, cut a frame under reset one beat early
+       and write the output spy rows one clock early. The chip checker
+       keeps beat 0 at P+48 as well.
+     - high
+     - The model and the chip checker take beat 0 at P+49, the last beat
+       and the end of the drain at P+60 (first relocking marker in P+61),
+       from the latency of 38 in one place.
+     - none yet (``resync`` with a marker in P+60 and in P+61, a
+       ``LATENCY`` read in ``full_occupancy``)
