@@ -142,7 +142,8 @@ names the test or run that covers the case. Tests are those of
        keeps beat 0 at P+48 as well.
      - high
      - The model and the chip checker take beat 0 at P+49, the last beat
-       and the end of the drain at P+60 (first relocking marker in P+61),
-       from the latency of 38 in one place.
-     - none yet (``resync`` with a marker in P+60 and in P+61, a
-       ``LATENCY`` read in ``full_occupancy``)
+       and the end of the drain at P+60 (first relocking marker in P+61).
+       The model derives them from the latency of 38 in one place.
+     - ``resync`` (a marker in P+60 in every other episode, the relock in
+       the first slot after the drain), ``reset_frame`` (``LATENCY`` reads,
+       frames cut in each beat), ``chip_clean``
