@@ -480,7 +480,7 @@ proofs cover every clock.
 ======================== ===================== ================ ======== ===========
 Proof                    Unit                  Kind             Depth    Run time
 ======================== ===================== ================ ======== ===========
-``sort_compact``         ``sfj_sort_compact``  Bounded          4        1046-2053 s
+``sort_compact``         ``sfj_sort_compact``  Bounded          4        168-223 s
 ``sort_bitonic_level``   ``sfj_sort_bitonic``  k-induction      2        3-5 s
 ``ttc``                  ``sfj_ttc``           PDR, unbounded   none     3040 s
 ``rx_lane``              ``sfj_rx``            Bounded          40       283 s
@@ -490,11 +490,11 @@ Proof                    Unit                  Kind             Depth    Run tim
 The run times come from one run of ``dv/formal/run_formal.py`` with every
 proof and test bug in parallel, on 8 cores that other jobs loaded to
 between 10 and 20, so they are upper figures. That run took about 17 minutes, and
-``ttc`` alone took most of it. The figures of ``sort_compact`` (now three
-clocks deep, so depth 4), ``ttc`` (drain to P+60) and their test bugs come
-from a later run with three proofs at a time on 8 cores that other jobs
-loaded to between 27 and 48, and those of ``sort_merge`` (groups merged in
-pairs) and its test bug from a run of their own.
+``ttc`` alone took most of it. The figures of ``ttc`` (drain to P+60) and
+its test bug come from a later run with three proofs at a time on 8 cores
+that other jobs loaded to between 27 and 48, and those of ``sort_compact``
+(now three clocks deep, so depth 4), ``sort_merge`` (groups merged in
+pairs) and their test bugs from runs of their own on a lighter load.
 
 ``sort_compact`` runs in seven tasks. Each leaves twelve candidate positions
 of one size free and holds the others at zero, because the solver closed no
@@ -623,7 +623,7 @@ that test bug leaves no trace.
 ======================== ============================================ ============================== ========
 Bug                      Change in the copy                           Proof that fails               Run time
 ======================== ============================================ ============================== ========
-``compact_short_prefix`` ``LEVELS`` of ``sfj_sort_compact`` is 5, so  ``sort_compact``, size 0,      500 s
+``compact_short_prefix`` ``LEVELS`` of ``sfj_sort_compact`` is 5, so  ``sort_compact``, size 0,      135 s
                          ranks count only the last 32 positions       positions from 0
 ``level_direction``      A bitonic level orders its pairs by          ``sort_bitonic_level``,        5 s
                          ``DISTANCE`` instead of ``BLOCK``            level 1

@@ -186,14 +186,16 @@ module sfj_sort_compact (
       // Find the position of each rank and register the match
       // Ranks are unique, so each slot matches at most one position.
       // Position i holds rank i+1 at most, so slot k looks at positions k
-      // and up, and the matches below are constant zero.
+      // and up, and the matches below are constant zero. A reset clears the
+      // matches as it clears the candidates, so that no record of a group
+      // from before a reset reaches the slots after it.
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_match
         localparam [RANK_W-1:0] RANK = slot + 1;
         for (pos = 0; pos < CORE; pos = pos + 1) begin : g_hit
           if (pos >= slot) begin : g_reach
             reg hit_reg;
             always @(posedge clk) begin
-              hit_reg <= cand_reg[pos] & sum_is(
+              hit_reg <= rst_n & cand_reg[pos] & sum_is(
                   term[pos*RANK_W+:RANK_W],
                   term[(CORE+pos)*RANK_W+:RANK_W],
                   term[(2*CORE+pos)*RANK_W+:RANK_W],

@@ -67,7 +67,8 @@ module sort_compact_fv #(
     hbad_line[0]  <= s_hbad;
     group_line[0] <= s_tok[`SFJ_TOK_GROUP];
     for (int i = 1; i < LAG; i++) begin
-      cand_line[i]  <= cand_line[i-1];
+      // The unit clears its candidates and matches in reset, but not its slots
+      cand_line[i]  <= (!rst_n && (i < LAG - 1)) ? '0 : cand_line[i-1];
       sum_line[i]   <= sum_line[i-1];
       hsat_line[i]  <= hsat_line[i-1];
       hbad_line[i]  <= hbad_line[i-1];

@@ -140,8 +140,9 @@ These are the misses and gaps as they stand:
   a clock, which synthesis shows they fit, and every other level has its
   own. Since that run the compactor's slot select takes a third clock and
   the running merge takes the groups in pairs; synthesized alone from
-  their own file lists at the slow corner they meet the clock by 217.1 ps
-  (`sfj_sort_compact`) and 101.5 ps (`sfj_sort_merge`, whose worst path
+  their own file lists at the slow corner they meet the clock by 127.4 ps
+  (`sfj_sort_compact`, whose worst path is the first clock's count from its
+  input ports) and 101.5 ps (`sfj_sort_merge`, whose worst path
   is the sorter's first level from its input ports). The whole instance
   has not been synthesized again since.
 - `s_apb_prdata` is the one output not driven straight from a register.
