@@ -132,11 +132,13 @@ module sfj_sort_compact (
         count_reg <= span[FIRST_LEVELS*CORE*COUNT_W+:CORE*COUNT_W];
       end
 
+      // Take candidates only with a group, so that none left over from
+      // before a reset reaches the slots while the tokens restart
       always @(posedge clk) begin
         if (!rst_n) begin
           cand_reg <= {CORE{1'b0}};
         end else begin
-          cand_reg <= cand;
+          cand_reg <= cand & {CORE{s_tok[`SFJ_TOK_GVALID]}};
         end
       end
 
@@ -226,8 +228,13 @@ module sfj_sort_compact (
         end
       end
 
+      // Register the slots, which are empty after a reset
       always @(posedge clk) begin
-        slot_reg <= slot_next;
+        if (!rst_n) begin
+          slot_reg <= {(SLOTS * CS_W) {1'b0}};
+        end else begin
+          slot_reg <= slot_next;
+        end
       end
 
       assign m_slot[size*SLOTS*CS_W+:SLOTS*CS_W] = slot_reg;

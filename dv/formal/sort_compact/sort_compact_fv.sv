@@ -61,13 +61,14 @@ module sort_compact_fv #(
   logic [1:0] warm = 2'd0;
 
   always_ff @(posedge clk) begin
-    cand_line[0]  <= rst_n ? cand_in : '0;
+    // The unit takes candidates only with a group and clears every stage in reset
+    cand_line[0]  <= rst_n && s_tok[`SFJ_TOK_GVALID] ? cand_in : '0;
     sum_line[0]   <= s_sum;
     hsat_line[0]  <= s_hsat;
     hbad_line[0]  <= s_hbad;
     group_line[0] <= s_tok[`SFJ_TOK_GROUP];
     for (int i = 1; i < LAG; i++) begin
-      cand_line[i]  <= cand_line[i-1];
+      cand_line[i]  <= rst_n ? cand_line[i-1] : '0;
       sum_line[i]   <= sum_line[i-1];
       hsat_line[i]  <= hsat_line[i-1];
       hbad_line[i]  <= hbad_line[i-1];
