@@ -73,8 +73,8 @@ names the test or run that covers the case. Tests are those of
        bitonic level has a clock of its own, except levels 2 and 3, which
        share one because their comparisons are made beside level 1 and
        synthesis shows the move fits. The latency was recomputed, with beat
-       0 at 37 clocks after the nominal trailer (38 since the compactor's
-       slot select takes a third clock).
+       0 at 37 clocks after the nominal trailer (39 since the compactor's
+       slot select and the pileup subtraction each take one more clock).
      - ``make synth`` (the sort unit at 480 MHz at the slow corner),
        ``full_occupancy``, ``unit_sort``
    * - A 5x5 window with sum 85 whose exact pileup is 45.000509 gives an
@@ -143,7 +143,9 @@ names the test or run that covers the case. Tests are those of
      - high
      - The model and the chip checker take beat 0 at P+49, the last beat
        and the end of the drain at P+60 (first relocking marker in P+61).
-       The model derives them from the latency of 38 in one place.
-     - ``resync`` (a marker in P+60 in every other episode, the relock in
-       the first slot after the drain), ``reset_frame`` (``LATENCY`` reads,
-       frames cut in each beat), ``chip_clean``
+       The model derives them from the latency in one place, so they moved
+       to P+50 and P+61 with the latency of 39.
+     - ``resync`` (a marker in the last clock of the drain in every other
+       episode, the relock in the first slot after the drain),
+       ``reset_frame`` (``LATENCY`` reads, frames cut in each beat),
+       ``chip_clean``

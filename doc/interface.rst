@@ -3,7 +3,7 @@ Interface specification
 
 sandflat-jf finds jets in a sector of 28 by 40 calorimeter trigger towers.
 For every bunch crossing it receives 28 lane frames, one per sector column,
-and sends one output frame a fixed 38 clocks after the crossing's nominal
+and sends one output frame a fixed 39 clocks after the crossing's nominal
 trailer. The frame holds the twelve leading jets at each of three window
 sizes (5x5, 7x7 and 9x9 towers), their pileup-subtracted and calibrated
 transverse energies, per-size sums and counts, the lane error flags and a
@@ -70,8 +70,8 @@ which a lane with zero skew presents its trailer.
 Latency
 ~~~~~~~
 
-Beat 0 of crossing n's output frame is on the output pins in clock P+49,
-38 clocks after the nominal trailer, and beats 1 to 11 follow in the next
+Beat 0 of crossing n's output frame is on the output pins in clock P+50,
+39 clocks after the nominal trailer, and beats 1 to 11 follow in the next
 clocks. The latency is the same for every crossing, whatever the data,
 lane errors, register accesses or swaps. Output frames of consecutive
 crossings are back to back. ``LATENCY`` reports the value measured by the
@@ -91,8 +91,8 @@ already resyncing or unlocked has no effect.
 
 In exact terms, let t be the clock in which the ``RESYNC`` write completes.
 The last crossing issued is the one whose slot contains clock t+1. With P
-the first clock of that slot, markers up to and including clock P+60 (the
-last beat of its output frame) are ignored, and the first marker in P+61
+the first clock of that slot, markers up to and including clock P+61 (the
+last beat of its output frame) are ignored, and the first marker in P+62
 or later relocks the block.
 
 Lane frames

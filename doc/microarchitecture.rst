@@ -68,15 +68,15 @@ lbuf            1        P+16+s          s-1
 win             2        P+18+s          s-1
 lmax            2        P+20+s          s-2
 sort.compact    3        P+23+s          s-2
-pu (subtract)   1        P+24+s          s-2
-cal             4        P+28+s          s-2
-sort.merge      9 + 2    P+39+s          s-2 (list after the last odd group)
-tx              n/a      beat b at P+49+b
+pu (subtract)   2        P+25+s          s-2
+cal             4        P+29+s          s-2
+sort.merge      9 + 2    P+40+s          s-2 (list after the last odd group)
+tx              n/a      beat b at P+50+b
 =============== ======== =============== =====================================
 
-The last group reaches the merged list at P+50 (39 clocks after the nominal
-trailer). tx presents beat 0 at P+49 and reads the lists for beat 2 at
-P+51, so the latency is 38 clocks (``SFJ_LATENCY``). The stage depths are
+The last group reaches the merged list at P+51 (40 clocks after the nominal
+trailer). tx presents beat 0 at P+50 and reads the lists for beat 2 at
+P+52, so the latency is 39 clocks (``SFJ_LATENCY``). The stage depths are
 the defines ``SFJ_LAT_*`` in ``sfj_defs.vh``.
 
 The running merge takes the groups in pairs (2k, 2k+1), so its list changes
@@ -85,11 +85,12 @@ In the clock that group 2k+1 leaves the sorter, the held list is compared
 with both groups and the two groups with each other, and for every entry
 the numbers of jets of the two other lists that stay ahead of it are
 registered one-hot. In the next clock every entry lands on its index in its
-own list plus these two numbers, and the list takes the best 12. An entry already in the list wins a tie
-against both groups, and group 2k wins a tie against group 2k+1. The list
-after group 2k+1 is thus ready at P+39+s of its slot as before, and while
-group 2k passes the list still holds the one after group 2k-1 (empty while
-group 0 passes). Only the list after group 9 leaves the block.
+own list plus these two numbers, and the list takes the best 12. An entry
+already in the list wins a tie against both groups, and group 2k wins a tie
+against group 2k+1. The list after group 2k+1 is thus ready at P+40+s of
+its slot, the clock it would reach with one group a clock, and while group
+2k passes the list still holds the one after group 2k-1 (empty while group
+0 passes). Only the list after group 9 leaves the block.
 
 rx also presents the raw aligned stream on its spy port: beat k of crossing
 n (header k = 0, data 1 to 10, trailer 11) at P+9+k. The per-crossing lane
@@ -137,7 +138,7 @@ Signal          Behaviour
 ``m_rx_flush``  High in the clock of a locking marker only
 =============== ================================================================
 
-The drain after a resync lasts until P+60 of the last issued crossing, the
+The drain after a resync lasts until P+61 of the last issued crossing, the
 last beat of its output frame (P+``SFJ_LATENCY``+22), so the phase runs on
 while its lane frames and its output are still in flight.
 The receivers predict their phase decodes one clock ahead, which is why the
@@ -177,6 +178,10 @@ The bottom row selected by lbuf for size h and centre row c is
 ``min(c+h, 39)``. The top row is ``max(c-h, 0) - 1``, and row -1 reads as
 zero. lbuf holds groups j+1, j and j-1 and the last row of group j-2 while
 it selects for group j.
+
+The compactor takes candidate bits only in a clock whose token carries a
+group. Candidates that lmax still holds from before a reset are dropped in
+this way, so every valid slot leaves with a group token.
 
 Storage
 -------

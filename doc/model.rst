@@ -143,7 +143,7 @@ Row or valid bit written     Nominal write clock w               w-3 to w+3
 ============================ =================================== ===============
 
 The nominal write clock of input beat k is P+9+k, and that of output beat
-k is P+49+k. While the ring records, the valid-slot count of
+k is P+50+k. While the ring records, the valid-slot count of
 ``SPY_STATUS`` is not checked. After a ``STOP`` that cuts a recording, a
 slot or memory word inside a window reads as either of its values. A slot
 that no crossing has taken since ``ARM`` has both valid bits clear, and its

@@ -66,7 +66,7 @@ It also checks these rules on its own, without the model:
   layout leaves unused is zero.
 * The monitor follows the timing frame from the pins (locking marker,
   crossing counter with ``ORBIT_LEN``, ``RESYNC`` writes and resets). Every
-  issued crossing must produce a frame whose beat 0 is exactly 38 clocks
+  issued crossing must produce a frame whose beat 0 is exactly 39 clocks
   after the crossing's nominal trailer and carries the crossing's number.
   A crossing without its frame is reported as lost.
 * Crossing numbers of consecutive frames increase by one, or wrap to 0 at an
@@ -105,7 +105,7 @@ section of :doc:`interface` this way:
   leaves the whole frame.
 * Every crossing whose beat 0 would come after clock r is dropped, and its
   frame never appears. The first frame after the reset belongs to a
-  crossing issued after the next lock, 38 clocks after its nominal trailer.
+  crossing issued after the next lock, 39 clocks after its nominal trailer.
 * From clock r+1 to the last clock of the reset, ``m_out_valid``,
   ``m_out_first`` and ``s_apb_pready`` are low.
 * ``s_apb_pready`` is low in every clock in which ``rst_n`` is low, so a
@@ -389,7 +389,7 @@ Calibration, rounding and ET bins                    ``accuracy``, ``random``,  
                                                      ``calib_bins``
 Sort, ties, sums and counts                          every datapath test, ``list_ties``,   beat comparison, corner cases
                                                      ``calib_bins``
-Constant latency of 38, nothing lost                 every test, ``full_occupancy``        monitor latency and loss checks
+Constant latency of 39, nothing lost                 every test, ``full_occupancy``        monitor latency and loss checks
 Back-to-back frames at full rate                     ``full_occupancy``                    frames back to back
 Locking, misplaced and missing markers               ``marker_errors``,                    markers in phase 0-11
                                                      ``marker_saturate``
@@ -515,7 +515,7 @@ Targets
 line that starts with ``tb: latency``, with the make target that ran it.
 The requirement is a constant latency of at most 40 clocks over 10,000
 consecutive full-occupancy crossings with none lost, and the specification
-fixes it at 38.
+fixes it at 39.
 
 ``accuracy`` checks that the design's frames equal the model's bit for bit.
 The target (calibrated ET within 1 LSB of a double-precision model for 99.9%
@@ -676,7 +676,7 @@ The run times come from one run of ``dv/formal/run_formal.py`` with every
 proof and test bug in parallel, on 8 cores that other jobs loaded to
 between 10 and 20, so they are upper figures. That run took about 17 minutes, and
 ``ttc`` alone took most of it. The figures of ``sort_compact`` (now three
-clocks deep, so depth 4), ``ttc`` (drain to P+60) and their test bugs come
+clocks deep, so depth 4), ``ttc`` (drain to the last beat of the last frame) and their test bugs come
 from a later run with three proofs at a time on 8 cores that other jobs
 loaded to between 27 and 48, and those of ``sort_merge`` (groups merged in
 pairs) and its test bug from a run of their own.
@@ -718,7 +718,7 @@ from M+2. A swap happens at a marker that locks, or that is in phase 0 of
 crossing 0 while locked, when ``swap_enable`` is high in that clock and a
 request arrived by that clock, and ``SWAP_BUSY`` is then high from M+2 to
 M+49. A ``RESYNC`` acting in clock t (``s_resync`` at the unit) while
-locked, from M+2 on, ignores markers up to P+60 of the slot that contains
+locked, from M+2 on, ignores markers up to P+61 of the slot that contains
 t, and the next marker relocks. Slot s of every issued crossing leaves as a
 token in P+9+s with its slot, group, crossing number and swap bit, and no
 token leaves otherwise. The harness checks ``m_tok`` (without the spy

@@ -71,7 +71,7 @@
 
 // Timing frame
 `define SFJ_PHASE_W 4
-`define SFJ_LATENCY 38
+`define SFJ_LATENCY 39
 `define SFJ_SWAP_BUSY 48
 `define SFJ_ORBIT_LEN_DEFAULT 12'd3564
 
@@ -131,7 +131,7 @@
 `define SFJ_LAT_WIN 2
 `define SFJ_LAT_LMAX 2
 `define SFJ_LAT_COMPACT 3
-`define SFJ_LAT_PU 1
+`define SFJ_LAT_PU 2
 `define SFJ_LAT_CAL 4
 `define SFJ_LAT_BITONIC 9
 `define SFJ_LAT_MERGE 2

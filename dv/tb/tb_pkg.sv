@@ -7,7 +7,7 @@ package tb_pkg;
   localparam int LANE_W = 48;
   localparam int BEATS = 12;
   localparam int OUT_W = 256;
-  localparam int LATENCY = 38;
+  localparam int LATENCY = 39;
   localparam int ORBIT_LEN_RESET = 3564;
   localparam int SPY_WAIT_STATES = 2;
 

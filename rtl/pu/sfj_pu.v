@@ -95,6 +95,7 @@ module sfj_pu (
   reg  [       PILES*FRAC-1:0] remainder_reg;
 
   // Subtraction
+  reg  [               TW-1:0] sub_tok_reg;
   reg  [               TW-1:0] tok_reg;
   reg  [     NS*NSLOT*PSW-1:0] slot_reg;
   wire [     NS*NSLOT*PSW-1:0] slot_next;
@@ -347,7 +348,9 @@ module sfj_pu (
   // row match runs beside the subtraction rather than ahead of it. The sign
   // comes from the carry out of the low 17 bits, taken from the same prefix
   // network as the sum. At most one row matches, so the picks are merged
-  // without priority.
+  // without priority. The picked difference and whether it is kept are
+  // registered, and the clamp at zero is applied a clock later, because the
+  // keep bit fans out to every bit of the difference.
   genvar i;
   generate
     for (s = 0; s < NS; s = s + 1) begin : g_sub_size
@@ -357,7 +360,11 @@ module sfj_pu (
         localparam integer FIRST_PILE = s * ROWS;
         wire [CSW-1:0] record;
         wire [ RW-1:0] row;
-        reg  [ UW-1:0] etsub;
+        reg  [ UW-1:0] picked;
+        reg            keep;
+        reg  [ UW-1:0] picked_reg;
+        reg            keep_reg;
+        reg  [CSW-1:0] record_reg;
         assign record = s_slot[SLOT*CSW+:CSW];
         assign row = record[`SFJ_CS_ROW];
 
@@ -368,20 +375,31 @@ module sfj_pu (
           reg     [    SUMW:0] total;
           reg     [  SUMW-1:0] excess;
           reg                  negative;
-          etsub = {UW{1'b0}};
+          reg                  match;
+          picked = {UW{1'b0}};
+          keep   = 1'b0;
           for (k = 0; k < ROWS; k = k + 1) begin
             centre = k[1:0];
             negated_ceil = negated_ceil_reg[(COPY*PILES+FIRST_PILE+k)*CEIL_W+:CEIL_W];
             total = prefix_add(record[`SFJ_CS_SUM], negated_ceil[SUMW-1:0]);
             excess = total[SUMW-1:0];
             negative = negated_ceil[CEIL_W-1] ^ total[SUMW];
-            if (row == {pile_tok_reg[`SFJ_TOK_GROUP], centre} && !negative) begin
-              etsub = etsub | {excess, remainder_reg[(FIRST_PILE+k)*FRAC+:FRAC]};
+            match = row == {pile_tok_reg[`SFJ_TOK_GROUP], centre};
+            if (match) begin
+              picked = picked | {excess, remainder_reg[(FIRST_PILE+k)*FRAC+:FRAC]};
+              keep   = keep | !negative;
             end
           end
         end
 
-        assign slot_next[SLOT*PSW+:PSW] = {etsub, record};
+        // Register the pick, then clamp
+        always @(posedge clk) begin
+          picked_reg <= picked;
+          keep_reg   <= keep;
+          record_reg <= record;
+        end
+
+        assign slot_next[SLOT*PSW+:PSW] = {picked_reg & {UW{keep_reg}}, record_reg};
       end
     end
   endgenerate
@@ -401,6 +419,7 @@ module sfj_pu (
       diff_tok_reg <= {TW{1'b0}};
       scale_tok_reg <= {TW{1'b0}};
       pile_tok_reg <= {TW{1'b0}};
+      sub_tok_reg <= {TW{1'b0}};
       tok_reg <= {TW{1'b0}};
     end else begin
       row_tok_reg[0] <= s_cond_tok;
@@ -415,7 +434,8 @@ module sfj_pu (
       diff_tok_reg <= mid_tok_reg;
       scale_tok_reg <= diff_tok_reg;
       pile_tok_reg <= scale_tok_reg;
-      tok_reg <= s_tok;
+      sub_tok_reg <= s_tok;
+      tok_reg <= sub_tok_reg;
     end
   end
 

@@ -5,7 +5,7 @@ trigger towers. Twenty-eight lanes deliver one frame per bunch crossing, a
 crossing every 12 clocks at 480 MHz. The block builds summed-area tables of
 the tower energies, finds asymmetric local maxima of 5×5, 7×7 and 9×9
 windows, subtracts pileup, calibrates, and sends the twelve leading jets of
-each size in a 12-beat output frame a constant 38 clocks after the
+each size in a 12-beat output frame a constant 39 clocks after the
 crossing's nominal trailer. It has no back-pressure anywhere.
 
 ```
