@@ -45,17 +45,40 @@ The interface, every register and the bit-exact arithmetic are specified in
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Latency, nominal trailer to beat 0 | 38 clocks on every one of 10,006 frames, none lost | constant, at most 40 | `make test` (`full_occupancy`) |
+| Latency, nominal trailer to beat 0 | 39 clocks on every one of 10,006 frames, none lost | constant, at most 40 | `make test` (`full_occupancy`) |
 | Calibrated ET against double precision | 100% of 215,232 jets within 1 LSB, largest difference 0.524 LSB | 99.9% within 1 LSB, all within 2 LSB | `make accuracy` after `make test` |
-| Whole instance at 480 MHz, slow ASAP7 corner | worst slack -93.4 ps, 33 failing endpoints, 620,784 cells (missed); the layout estimate of synthesis meets the clock with 4 ps to spare | no negative slack | `make synth` |
-| Synthesized netlist from X | `basic` passes, 18 frames and 3 responses match, every control output known on all 296 clocks after reset | one top-level test passes, control outputs known after reset | `make gatesim` after `make synth` |
-| Line and branch coverage of the RTL | 360 of 360 lines, 348 of 348 branches, 38 of 38 cover points | 90% | `make coverage` |
-| Layout of `sfj_cond` | 24,384 cells, no DRC or antenna violation, setup +693 ps and hold +25 ps over both corners, routed netlist equal to the RTL | every net routed, no violation, no negative slack | `make pnr PNR_UNITS=sfj_cond` |
-| Layout of `sfj_ttc` | 1,365 cells, no DRC or antenna violation, setup +1,073.7 ps and hold +10.8 ps over both corners, routed netlist equal to the RTL | every net routed, no violation, no negative slack | `make pnr PNR_UNITS=sfj_ttc` |
+| Whole instance at 480 MHz, slow ASAP7 corner | worst slack -129.6 ps, 12 failing endpoints, all from `s_apb_paddr` to the spy memory read word in `sfj_csr` (missed); 711,242 cells; two runs on the same RTL agree; the layout estimate of synthesis meets the clock with 41 ps to spare | no negative slack | `make synth` |
+| Synthesized netlist from X | `basic` passes, 18 frames and 3 responses match, every control output known on all 298 clocks after reset | one top-level test passes, control outputs known after reset | `make gatesim` after `make synth` |
+| Line and branch coverage of the RTL, cover points | 380 of 382 lines, 358 of 358 branches, 166 of 166 cover points (126 of them in the datapath checkers) | 90%, every cover point hit | `make coverage` |
+| Layout of every unit, slow and fast corner | all 13 units pass: every net routed, no router DRC or antenna violation, no negative setup or hold slack, routed netlist proved equal to its RTL (table below) | every net routed, no violation, no negative slack, equivalent | `make pnr PNR_UNITS=...` |
 
-Known issues and unmet targets are listed in
-[dv/tests/known_issues.txt](dv/tests/known_issues.txt) and under
-[Known issues](#known-issues) below.
+The layout runs each took one unit on 2 threads of a shared machine. Slacks
+are in ps at the slow (WC) and fast (BC) corner.
+
+| Unit | Cells | Die (um) | Setup WC / BC | Hold WC / BC | Measured by |
+|---|---|---|---|---|---|
+| `sfj_rx` | 85,601 | 137 x 137 | +956.7 / +1,245.4 | +27.3 / +8.8 | `make pnr PNR_UNITS=sfj_rx` |
+| `sfj_ttc` | 1,355 | 21.1 x 21.1 | +1,097.5 / +1,311.9 | +46.5 / +10.3 | `make pnr PNR_UNITS=sfj_ttc` |
+| `sfj_cond` | 23,833 | 66.7 x 66.7 | +919.9 / +1,237.6 | +25.1 / +15.9 | `make pnr PNR_UNITS=sfj_cond` |
+| `sfj_sat` | 78,772 | 136 x 136 | +535.0 / +1,069.1 | +38.6 / +8.1 | `make pnr PNR_UNITS=sfj_sat` |
+| `sfj_lbuf` | 119,172 | 170 x 170 | +865.3 / +1,222.7 | +34.7 / +8.4 | `make pnr PNR_UNITS=sfj_lbuf` |
+| `sfj_win` | 122,192 | 216 x 216 | +529.5 / +1,072.4 | +41.8 / +9.1 | `make pnr PNR_UNITS=sfj_win` |
+| `sfj_lmax` | 193,103 | 177 x 177 | +829.1 / +1,215.6 | +31.6 / +7.6 | `make pnr PNR_UNITS=sfj_lmax` |
+| `sfj_sort_compact` | 114,551 | 140 x 140 | +726.0 / +1,161.6 | +37.9 / +8.7 | `make pnr PNR_UNITS=sfj_sort_compact` |
+| `sfj_pu` | 81,954 | 128 x 128 | +620.2 / +1,158.2 | +42.4 / +7.8 | `make pnr PNR_UNITS=sfj_pu` |
+| `sfj_cal` | 144,541 | 180 x 180 | +712.3 / +1,163.7 | +40.1 / +8.7 | `make pnr PNR_UNITS=sfj_cal` |
+| `sfj_sort_merge` | 101,999 | 156 x 156 | +805.5 / +1,187.4 | +39.8 / +7.2 | `make pnr PNR_UNITS=sfj_sort_merge` |
+| `sfj_tx` | 24,677 | 75.1 x 75.1 | +712.6 / +1,220.8 | +19.7 / +10.0 | `make pnr PNR_UNITS=sfj_tx` |
+| `sfj_csr` (25 spy macros) | 68,780 | 181 x 181 | +627.4 / +822.8 | +50.5 / +6.8 | `make pnr PNR_UNITS=sfj_csr` |
+
+The largest unit, `sfj_lmax`, took 37 minutes from synthesis to the
+equivalence proof (27 minutes of layout flow, 2.6 GB at most). About a
+quarter of its cells, and up to 42% of those of `sfj_win`, are hold
+buffers on registered inputs. The figures of each run, with the tools
+that made them, are in [tools/README.rst](tools/README.rst).
+
+Known issues, unmet targets and gaps in the checks are listed, one a line
+with its reason, in [dv/tests/known_issues.txt](dv/tests/known_issues.txt).
 
 ## Running the checks
 
@@ -86,7 +109,10 @@ test when you ask for both.
   for the units listed in `dv/mutants/units_enabled.txt`.
 - `make coverage` merges the line and branch data of the `tb_top` runs of
   the last `make test` and checks it against the exclusions and their
-  reasons in `dv/coverage/`. A run whose data is missing, or was made from
+  reasons in `dv/coverage/`. It also counts the cover points of the
+  datapath checkers (`rtl/chk/sfj_cov.f`) and fails when one of
+  `dv/coverage/cover_points.txt` is missing or never hit, or is not hit by
+  the test named beside it. A run whose data is missing, or was made from
   other sources, runs again first, so `make coverage` also works alone.
 - `make formal` runs the SymbiYosys proofs of `dv/formal/` and the
   deliberate test bugs that show each proof can fail. Every proved property
@@ -101,12 +127,14 @@ test when you ask for both.
   unit by unit from one config (`syn/config.mk`) and one SDC
   (`syn/constraints.sdc`), because the instance is far past 40,000 cells.
 
-In a fresh clone on 8 cores, `.ci/run` passed all six targets in 1,481 s,
-well over the ten-minute aim: 85 test runs, 29 mutants killed and one
-waived (m027, with its reason in the table), 19 proofs and deliberate test
-bugs. The longest lane was `make test` (1,470 s), whose longest run,
-`counters_saturate` in Verilator, took 625 s with the four lanes sharing
-the cores.
+In a fresh clone on 8 cores, `.ci/run` passed all six targets in 2,916 s,
+over the half-hour aim: 93 test runs, 29 mutants killed and one waived
+(m027, with its reason in the table), 23 proofs and deliberate test bugs.
+Synthesis and layout runs shared the machine for most of that time, at a
+load of 20 to 50. The longest lane was `make test` (2,915 s), whose
+longest run, `counters_saturate` in Verilator, took 1,198 s. `make
+coverage` failed in that run on the sixth cover line of the testbench and
+passed after the fix, on the same test data.
 
 Which tool runs each step, with versions and commands, is in
 [tools/README.rst](tools/README.rst). The project needs Python 3 with NumPy
@@ -126,40 +154,5 @@ and SciPy.
 
 ## Known issues
 
-These are the misses and gaps as they stand:
-
-- The whole instance still misses 480 MHz at the slow corner in the timing
-  report of `make synth`, after four rounds of RTL changes. The first
-  measurement showed -404.2 ps with 4,511 failing endpoints, and the one
-  before this last round -489.6 ps with 1,124. It now shows -93.4 ps with
-  33 failing endpoints, in the compactor's slot select (-93.4 ps), the
-  running merge (-40.0 ps) and the pileup subtraction (-23.6 ps). The
-  layout estimate of the same run meets the clock with 4 ps to spare. The
-  local-maximum comparisons showed -127.8 ps in one run of this round and
-  none in the last, so their margin is small. Bitonic levels 2 and 3 share
-  a clock, which synthesis shows they fit, and every other level has its
-  own.
-- Only `sfj_cond` and `sfj_ttc` have been laid out. `sfj_lbuf` cannot be
-  laid out alone at the shared settings: its 26,442 port bits need a die
-  perimeter of 1,692 um, and on a die of that size its inputs miss hold by
-  up to 358 ps. `sfj_tx` misses the clock by 48.8 ps from `rst_n` in its
-  own synthesis, which times the reset like a data input, so it has not
-  been laid out. The other units have not been laid out.
-- The formal proofs run at reduced sizes: the compactor bounded at depth 4
-  with 12 free candidate positions a task, the timing control unbounded for
-  orbit lengths of 1 to 4, one receiver lane bounded at depth 40, and the
-  running merge unbounded for a list of 4 with a 2-bit ET and a sorter
-  that is assumed. The spacing of the local maxima is proved unbounded at
-  the full key for size 0, whose module the other sizes share, and its
-  boundary cases are reached with 3-bit sums and 2-bit central ETs. The
-  whole sorter has no closed proof; it is checked in simulation by the
-  merge's concurrent twin and against a sorted reference in `unit_sort`.
-- `m027` stays waived. Its equivalence proof leaves three bits of the
-  output spy memory address unproven, which differ only while that memory
-  is not enabled.
-- Verilator line coverage places no point on continuous assignments and
-  generate logic, so the line figure says little about the datapath.
-  Toggle and expression coverage are not measured.
-- The two-instance tests and the local-maximum unit bench run in the
-  four-state simulator alone, to keep the Verilator builds within the CI
-  budget.
+The one list of failing tests, missed targets, gaps in the checks and
+features not yet built is [dv/tests/known_issues.txt](dv/tests/known_issues.txt).
