@@ -988,28 +988,30 @@ Results
 ~~~~~~~
 
 Measured by ``make coverage`` in the CI run recorded in the README, from
-the data of the 38 ``tb_top`` runs of ``make test``.
+the data of the 42 ``tb_top`` runs of ``make test``.
 
 ========== ================ ================
 Unit       Lines            Branches
 ========== ================ ================
-sfj_cal    27 of 27         12 of 12
+sfj_cal    31 of 31         12 of 12
 sfj_cond   6 of 6           14 of 14
-sfj_csr    116 of 116       104 of 104
+sfj_csr    120 of 120       106 of 106
 sfj_lbuf   5 of 5           10 of 10
-sfj_lmax   7 of 7           6 of 6
-sfj_pu     64 of 64         14 of 14
+sfj_lmax   9 of 9           8 of 8
+sfj_pu     66 of 66         14 of 14
 sfj_rx     27 of 27         54 of 54
 sfj_sat    8 of 8           8 of 8
-sfj_sort   26 of 26         14 of 14
+sfj_sort   31 of 31         20 of 20
 sfj_ttc    29 of 29         76 of 76
-sfj_tx     39 of 39         34 of 34
+sfj_tx     42 of 44         34 of 34
 sfj_win    6 of 6           2 of 2
-Total      360 of 360       348 of 348
-           (100.0%)         (100.0%)
+Total      380 of 382       358 of 358
+           (99.5%)          (100.0%)
 ========== ================ ================
 
-All 38 cover points were hit.
+The two lines of ``sfj_tx`` without a hit are the loop of ``crc_rows``, a
+function that builds the CRC matrix from a constant. All 166 cover points
+were hit: the 40 of the testbench and the 126 of the datapath checkers.
 
 Mutation testing
 ----------------
