@@ -76,7 +76,7 @@ module sfj_cal (
   // Compare with a parallel prefix borrow
   // The synthesis maps a plain comparison to a ripple chain, which leaves
   // too little of the clock for the input delay.
-  function is_below;
+  function automatic is_below;
     input [EW-1:0] first;
     input [EW-1:0] second;
     integer distance;
@@ -99,7 +99,7 @@ module sfj_cal (
   endfunction
 
   // Add with a parallel prefix carry
-  function [ADD_W-1:0] prefix_add;
+  function automatic [ADD_W-1:0] prefix_add;
     input [ADD_W-1:0] first;
     input [ADD_W-1:0] second;
     input carry_in;

@@ -131,7 +131,7 @@ module sfj_csr (
   wire setup = s_apb_psel & ~s_apb_penable;
 
   // Expand byte strobes to bit masks
-  function [31:0] strobe_mask;
+  function automatic [31:0] strobe_mask;
     input [3:0] strobe;
     begin
       strobe_mask = {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};

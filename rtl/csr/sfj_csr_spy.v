@@ -132,7 +132,7 @@ module sfj_csr_spy (
   wire                    play_busy;
 
   // First row of a slot
-  function [ROW_W-1:0] slot_row;
+  function automatic [ROW_W-1:0] slot_row;
     input [SLOT_W-1:0] slot;
     begin
       slot_row = {1'b0, slot, 3'd0} + {2'd0, slot, 2'd0};

@@ -44,7 +44,7 @@ module sfj_lmax_size (
   // and whether it is equal. The borrows are then passed up through equal
   // parts. Synthesis builds one whole-width subtraction as a ripple that
   // only just meets the clock, so the parts are kept apart.
-  function key_below;
+  function automatic key_below;
     input [KEY_W-1:0] early;
     input [KEY_W-1:0] later;
     reg [PART_W:0] part0;

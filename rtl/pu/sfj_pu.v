@@ -319,7 +319,7 @@ module sfj_pu (
   // The carry out sits above the sum. Written as a plain addition, the sum
   // is mapped to a ripple of adder cells, which is too slow behind the
   // compactor's register.
-  function [SUMW:0] prefix_add;
+  function automatic [SUMW:0] prefix_add;
     input [SUMW-1:0] left;
     input [SUMW-1:0] right;
     integer distance;

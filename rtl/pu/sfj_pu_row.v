@@ -44,7 +44,7 @@ module sfj_pu_row (
   // Add with a parallel prefix carry
   // The synthesis maps a plain addition to a ripple chain, which is too slow
   // at this width.
-  function [PRODUCT_W-1:0] prefix_add;
+  function automatic [PRODUCT_W-1:0] prefix_add;
     input [PRODUCT_W-1:0] first;
     input [PRODUCT_W-1:0] second;
     input carry_in;

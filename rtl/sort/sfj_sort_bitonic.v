@@ -31,7 +31,7 @@ module sfj_sort_bitonic (
   // when the subtraction leaves no borrow. The borrow is formed by a
   // parallel prefix, because synthesis maps a plain subtraction to a ripple
   // chain that leaves too little of the clock after the calibration output.
-  function first_wins;
+  function automatic first_wins;
     input [KEY_W-1:0] first;
     input [KEY_W-1:0] second;
     integer distance;

@@ -58,7 +58,7 @@ module sfj_sort_compact (
   // Two carry-save steps leave a sum and a carry word. The carry into each
   // bit of their sum then follows from the target, so every bit checks on
   // its own that this carry agrees with the one from the bit below.
-  function sum_is;
+  function automatic sum_is;
     input [RANK_W-1:0] first;
     input [RANK_W-1:0] second;
     input [RANK_W-1:0] third;

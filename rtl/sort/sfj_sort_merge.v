@@ -74,7 +74,7 @@ module sfj_sort_merge (
 
   // Compare two keys with a parallel prefix borrow
   // The synthesis maps a plain comparison to a ripple chain.
-  function is_below;
+  function automatic is_below;
     input [KEY_W-1:0] first;
     input [KEY_W-1:0] second;
     integer distance;
@@ -97,7 +97,7 @@ module sfj_sort_merge (
   endfunction
 
   // Take the sort key of a jet
-  function [KEY_W-1:0] key_of;
+  function automatic [KEY_W-1:0] key_of;
     input [JET_W-1:0] jet;
     begin
       key_of = {jet[`SFJ_JET_VALID], jet[`SFJ_JET_ETF]};
@@ -105,7 +105,7 @@ module sfj_sort_merge (
   endfunction
 
   // Tell whether a count held as a run of ones from bit 0 equals a value
-  function count_is;
+  function automatic count_is;
     input [LIST-1:0] run;
     input integer value;
     begin
