@@ -193,7 +193,7 @@ or above ``SEED_THR[s]``. A core position (c, x), x in 6 to 21, is a
 candidate of size s when it passes the seed and its key is strictly greater
 than that of every earlier seed-passing neighbour and at least equal to that
 of every later seed-passing neighbour, where the neighbours are the 24
-positions (c+dc, x+dx) with |dc| and |dx| at most 2, other than (c, x)
+positions (c+dc, x+dx) with dc and dx each from -2 to 2, other than (c, x)
 itself. Neighbours outside rows 0 to 39 do not exist. Neighbours that fail
 the seed impose nothing.
 
@@ -385,21 +385,21 @@ these cases:
 Control and status
 ~~~~~~~~~~~~~~~~~~
 
-=========== ================ ====== ============ ===========================================
-Offset      Name             Access Reset        Fields
-=========== ================ ====== ============ ===========================================
-``0x0000``  ``ID``           RO     0x53464A01   Block identifier
-``0x0004``  ``CTRL``         WO     0            0 SWAP_REQ, 1 RESYNC, 2 LAT_CLEAR,
-                                                 3 CNT_CLEAR; write 1 to act, reads 0
-``0x0008``  ``STATUS``       RO     0            0 LOCKED, 1 RESYNCING, 2 SWAP_PENDING,
-                                                 3 SWAP_BUSY
-``0x000C``  ``ORBIT_LEN``    RW     3564         11:0 crossings per orbit, 1 to 4095
-``0x0010``  ``CROSSING``     RO     0            11:0 current crossing, 19:16 phase
-``0x0014``  ``ORBIT_COUNT``  RO     0            Orbits since lock, wraps
-``0x0018``  ``LATENCY``      RO     0x0000FF00   7:0 last, 15:8 minimum, 23:16 maximum,
-                                                 31 valid
-``0x001C``  ``MARKER_ERRORS`` RO    0            15:0 misplaced orbit markers, saturating
-=========== ================ ====== ============ ===========================================
+=========== ================= ====== ============ ===========================================
+Offset      Name              Access Reset        Fields
+=========== ================= ====== ============ ===========================================
+``0x0000``  ``ID``            RO     0x53464A01   Block identifier
+``0x0004``  ``CTRL``          WO     0            0 SWAP_REQ, 1 RESYNC, 2 LAT_CLEAR,
+                                                  3 CNT_CLEAR; write 1 to act, reads 0
+``0x0008``  ``STATUS``        RO     0            0 LOCKED, 1 RESYNCING, 2 SWAP_PENDING,
+                                                  3 SWAP_BUSY
+``0x000C``  ``ORBIT_LEN``     RW     3564         11:0 crossings per orbit, 1 to 4095
+``0x0010``  ``CROSSING``      RO     0            11:0 current crossing, 19:16 phase
+``0x0014``  ``ORBIT_COUNT``   RO     0            Orbits since lock, wraps
+``0x0018``  ``LATENCY``       RO     0x0000FF00   7:0 last, 15:8 minimum, 23:16 maximum,
+                                                  31 valid
+``0x001C``  ``MARKER_ERRORS`` RO     0            15:0 misplaced orbit markers, saturating
+=========== ================= ====== ============ ===========================================
 
 A register read returns the value of the clock of its setup phase. This
 holds for status, counters and ``LATENCY`` alike: the word is sampled in
@@ -434,19 +434,19 @@ ends with PSLVERR. ``LAT_CLEAR`` returns ``LATENCY`` to its reset value.
 Shadow configuration
 ~~~~~~~~~~~~~~~~~~~~
 
-=================== ================ ====== ======= ===========================================
-Offset              Name             Access Reset   Fields
-=================== ================ ====== ======= ===========================================
-``0x0040``          ``NOISE_THR``    RW     0       9:0
-``0x0044``          ``PU_CAP``       RW     0       9:0
-``0x0048 + 4s``     ``SEED_THR[s]``  RW     10      9:0, s = 0 to 2
-``0x0058 + 4s``     ``SUM_THR[s]``   RW     0       13:0
-``0x0070 + 16s+4k`` ``CNT_THR[s][k]`` RW    0       13:0, k = 0 to 3
-``0x0100 + 32s+4e`` ``ET_EDGE[s][e]`` RW    0x1FFFF 16:0, e = 0 to 6
-``0x0200 + 4w``     ``MASK[w]``      RW     0       w = 0 to 34; bit b masks tower
-                                                    32w+b = 28*row + column
-``0x0400 + 4i``     ``COEF[i]``      RW     0x400   11:0, i = 80s + 8*(η bin) + (ET bin)
-=================== ================ ====== ======= ===========================================
+=================== ================= ====== ======= ===========================================
+Offset              Name              Access Reset   Fields
+=================== ================= ====== ======= ===========================================
+``0x0040``          ``NOISE_THR``     RW     0       9:0
+``0x0044``          ``PU_CAP``        RW     0       9:0
+``0x0048 + 4s``     ``SEED_THR[s]``   RW     10      9:0, s = 0 to 2
+``0x0058 + 4s``     ``SUM_THR[s]``    RW     0       13:0
+``0x0070 + 16s+4k`` ``CNT_THR[s][k]`` RW     0       13:0, k = 0 to 3
+``0x0100 + 32s+4e`` ``ET_EDGE[s][e]`` RW     0x1FFFF 16:0, e = 0 to 6
+``0x0200 + 4w``     ``MASK[w]``       RW     0       w = 0 to 34; bit b masks tower
+                                                     32w+b = 28*row + column
+``0x0400 + 4i``     ``COEF[i]``       RW     0x400   11:0, i = 80s + 8*(η bin) + (ET bin)
+=================== ================= ====== ======= ===========================================
 
 Offsets ``0x0100 + 32s + 28`` are not in the map.
 

@@ -57,22 +57,22 @@ is at the pins (for crossing 0 that is the clock of the orbit marker). The
 nominal trailer is at P+11. The table gives the clock in which each unit's
 output register holds slot s of crossing n.
 
-=============== ======== =============== =====================================
-Unit            Clocks   Slot s at       Group carried
-=============== ======== =============== =====================================
-ttc token       n/a      P+9+s           none (rx adds the data)
-rx              3        P+10+s          s
-cond            1        P+11+s          s
-sat             4        P+15+s          s
-lbuf            1        P+16+s          s-1
-win             2        P+18+s          s-1
-lmax            2        P+20+s          s-2
-sort.compact    3        P+23+s          s-2
-pu (subtract)   2        P+25+s          s-2
-cal             4        P+29+s          s-2
-sort.merge      9 + 2    P+40+s          s-2 (list after the last odd group)
+=============== ======== ================ =====================================
+Unit            Clocks   Slot s at        Group carried
+=============== ======== ================ =====================================
+ttc token       n/a      P+9+s            none (rx adds the data)
+rx              3        P+10+s           s
+cond            1        P+11+s           s
+sat             4        P+15+s           s
+lbuf            1        P+16+s           s-1
+win             2        P+18+s           s-1
+lmax            2        P+20+s           s-2
+sort.compact    3        P+23+s           s-2
+pu (subtract)   2        P+25+s           s-2
+cal             4        P+29+s           s-2
+sort.merge      9 + 2    P+40+s           s-2 (list after the last odd group)
 tx              n/a      beat b at P+50+b
-=============== ======== =============== =====================================
+=============== ======== ================ =====================================
 
 The last group reaches the merged list at P+51 (40 clocks after the nominal
 trailer). tx presents beat 0 at P+50 and reads the lists for beat 2 at
