@@ -142,7 +142,6 @@ module sfj_csr_spy (
   // Decode registers and memories
   wire [3:0] reg_index = s_word_addr[3:0];
   wire reg_sel = (s_word_addr[WORD_ADDR_W-1:4] == PAGE_SPY) & (reg_index < REG_END);
-  wire [SLOT_W-1:0] tag_index = reg_index[SLOT_W-1:0] - REG_TAG[SLOT_W-1:0];
 
   wire [ROW_W-1:0] in_row = s_word_addr[12:6];
   wire [5:0] in_word = s_word_addr[5:0];
@@ -166,64 +165,98 @@ module sfj_csr_spy (
                     ((s_setup_command == CMD_STOP) & spy_busy) |
                     ((s_setup_command == CMD_PLAY) & start_ok);
 
-  // Count valid slots and select tags
+  // Count valid slots and pick the flagged tag
   reg [3:0] valid_count;
-  reg [XNUM_W-1:0] tag_word;
   reg [XNUM_W-1:0] flag_tag;
   integer slot_index;
   always @* begin
     valid_count = 4'd0;
-    tag_word    = {XNUM_W{1'b0}};
     flag_tag    = {XNUM_W{1'b0}};
     for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
       valid_count = valid_count + {3'd0, in_valid_reg[slot_index] & out_valid_reg[slot_index]};
-      if (tag_index == slot_index[SLOT_W-1:0]) begin
-        tag_word = tag_reg[XNUM_W*slot_index+:XNUM_W];
-      end
       if (flag_slot_reg == slot_index[SLOT_W-1:0]) begin
         flag_tag = tag_reg[XNUM_W*slot_index+:XNUM_W];
       end
     end
   end
 
-  // Read registers
-  reg [31:0] read_word;
+  // Refuse accesses
   always @* begin
-    read_word = 32'd0;
-    m_refuse  = 1'b0;
+    m_refuse = 1'b0;
     if (m_mem) begin
       m_refuse = spy_busy;
     end else if (reg_sel) begin
       case (reg_index)
-        REG_CTRL: begin
-          read_word = ctrl_reg;
-          m_refuse  = s_write & spy_busy;
-        end
-        REG_CMD: begin
-          m_refuse = s_write & ~command_ok;
-        end
-        REG_STATUS: begin
-          read_word = {
-            4'd0, trig_found_reg, 4'd0, valid_count, 1'b0, trig_slot_reg, 1'b0, playing, state_reg
-          };
-          m_refuse = s_write;
-        end
-        REG_PLAY: begin
-          read_word = play_reg;
-          m_refuse  = s_write & spy_busy;
-        end
-        default: begin
-          read_word = {14'd0, out_valid_reg[tag_index], in_valid_reg[tag_index], 4'd0, tag_word};
-          m_refuse  = s_write;
-        end
+        REG_CTRL: m_refuse = s_write & spy_busy;
+        REG_CMD:  m_refuse = s_write & ~command_ok;
+        REG_PLAY: m_refuse = s_write & spy_busy;
+        default:  m_refuse = s_write;
       endcase
     end
   end
 
-  // Hold the word of the setup phase for the access phase
-  reg [31:0] read_word_reg;
+  // Decode the read selects and copy status and tags in every clock
+  // Status and tags can change in the wait state, so a read takes them from
+  // these copies of its setup clock. CTRL and PLAY change only in the access
+  // phase of a write and need no copy.
+  reg ctrl_read_reg;
+  reg status_read_reg;
+  reg play_read_reg;
+  reg [SLOTS-1:0] tag_read_reg;
+  reg [XNUM_W-1:0] trig_found_copy_reg;
+  reg [3:0] valid_count_copy_reg;
+  reg [SLOT_W-1:0] trig_slot_copy_reg;
+  reg playing_copy_reg;
+  reg [1:0] state_copy_reg;
+  reg [SLOTS*XNUM_W-1:0] tag_copy_reg;
+  reg [SLOTS-1:0] in_valid_copy_reg;
+  reg [SLOTS-1:0] out_valid_copy_reg;
+
   always @(posedge clk) begin
-    read_word_reg <= read_word;
+    ctrl_read_reg   <= reg_sel & (reg_index == REG_CTRL);
+    status_read_reg <= reg_sel & (reg_index == REG_STATUS);
+    play_read_reg   <= reg_sel & (reg_index == REG_PLAY);
+    for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
+      tag_read_reg[slot_index] <= reg_sel & (reg_index == REG_TAG + slot_index[3:0]);
+    end
+    trig_found_copy_reg  <= trig_found_reg;
+    valid_count_copy_reg <= valid_count;
+    trig_slot_copy_reg   <= trig_slot_reg;
+    playing_copy_reg     <= playing;
+    state_copy_reg       <= state_reg;
+    tag_copy_reg         <= tag_reg;
+    in_valid_copy_reg    <= in_valid_reg;
+    out_valid_copy_reg   <= out_valid_reg;
+  end
+
+  // Select the read word in the wait state
+  wire [31:0] status_word = {
+    4'd0,
+    trig_found_copy_reg,
+    4'd0,
+    valid_count_copy_reg,
+    1'b0,
+    trig_slot_copy_reg,
+    1'b0,
+    playing_copy_reg,
+    state_copy_reg
+  };
+
+  reg [31:0] read_word;
+  reg [31:0] tag_word;
+  always @* begin
+    read_word = ({32{ctrl_read_reg}} & ctrl_reg) | ({32{status_read_reg}} & status_word) |
+                ({32{play_read_reg}} & play_reg);
+    for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
+      tag_word = {
+        14'd0,
+        out_valid_copy_reg[slot_index],
+        in_valid_copy_reg[slot_index],
+        4'd0,
+        tag_copy_reg[XNUM_W*slot_index+:XNUM_W]
+      };
+      read_word = read_word | ({32{tag_read_reg[slot_index]}} & tag_word);
+    end
   end
 
   // Decode the write address and command a clock ahead
@@ -505,7 +538,7 @@ module sfj_csr_spy (
       .m_play_busy (play_busy)
   );
 
-  assign m_rdata    = read_word_reg;
+  assign m_rdata    = read_word;
   assign m_busy     = spy_busy;
   assign m_spy_rec  = rec_reg;
   assign m_spy_slot = next_slot_reg;
