@@ -107,13 +107,19 @@ a spy memory access, decides ``s_apb_pslverr``, and stores the address,
 data and strobes. The address of the shadow registers is also decoded in
 that clock into one stored select per register word, so that the access
 clock only ANDs a select with the write strobe. A write is answered in the
-first access clock and applied at its end. A register read waits one clock: in the first access
-clock the read word is selected from the stored address and registered,
-and in the second it leaves from that register with ``s_apb_pready``. The
-values it selects are those of the setup clock, because status is copied
-into registers in that clock and the counters see their events and clears
-one clock late. Spy memory accesses start from the setup phase and return
-their word from the same register after their two wait states.
+first access clock and applied at its end. A register read waits one
+clock: in the first access clock the read word is selected from the stored
+address and registered, and in the second it leaves from that register
+with ``s_apb_pready``. The values it selects are those of the setup clock,
+because status is copied into registers in that clock and the counters see
+their events and clears one clock late. The spy registers also decode
+their address in the setup clock into one stored select per word, and copy
+the ring status, slot tags and valid bits in every clock. Their word is
+then picked from these registers and from ``SPY_CTRL`` and ``SPY_PLAY``,
+which change only in the access phase of a write, so the APB address
+reaches the spy part of the read word only through the select registers. Spy
+memory accesses start from the setup phase and return their word from the
+same register after their two wait states.
 
 ``s_apb_pready`` is the AND of its register and ``rst_n``, so that no
 transfer completes while the block is in reset. It is the only output with
