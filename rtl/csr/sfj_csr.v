@@ -84,7 +84,7 @@ module sfj_csr (
   reg pready_reg;
   reg [31:0] prdata_reg;
   reg pslverr_reg;
-  reg write_access_reg;
+  reg write_ok_reg;
   reg read_wait_reg;
   reg read_error_reg;
   reg [WORD_ADDR_W-1:0] access_addr_reg;
@@ -99,6 +99,7 @@ module sfj_csr (
   reg pready_next;
   reg [31:0] prdata_next;
   reg pslverr_next;
+  reg write_ok_next;
 
   reg ctrl_hit;
   reg ctrl_refuse;
@@ -141,12 +142,10 @@ module sfj_csr (
   wire [31:0] write_mask = strobe_mask(wstrb_reg);
 
   // Apply an accepted write in its access phase
-  // write_access_reg is set only beside pready_reg, and APB holds address,
-  // data and strobes from the setup phase on, so the write uses the copies
-  // taken in the setup phase and no input of the access phase. The refusal
-  // is read back from pslverr_reg, so that the address decode, which comes
-  // late in the setup clock, feeds one register fewer.
-  wire write_apply = write_access_reg & ~pslverr_reg;
+  // write_ok_reg is set only beside pready_reg, and APB holds address, data
+  // and strobes from the setup phase on, so the write uses the copies taken
+  // in the setup phase and no input of the access phase.
+  wire write_apply = write_ok_reg;
 
   // Merge ORBIT_LEN bytes
   wire [XNUM_W-1:0] orbit_len_check = (orbit_len_reg & ~setup_mask) |
@@ -200,15 +199,16 @@ module sfj_csr (
   // A read waits one clock, so that its word is selected from the stored
   // address in the first access clock and leaves from prdata_reg.
   wire read_start = setup & ~s_apb_pwrite & ~mem_start;
-  wire write_start = setup & s_apb_pwrite & ~mem_start;
 
   always @* begin
-    pready_next  = 1'b0;
-    pslverr_next = 1'b0;
-    prdata_next  = 32'd0;
-    if (write_start) begin
-      pready_next  = 1'b1;
-      pslverr_next = error;
+    pready_next   = 1'b0;
+    pslverr_next  = 1'b0;
+    prdata_next   = 32'd0;
+    write_ok_next = 1'b0;
+    if (setup && s_apb_pwrite && !mem_start) begin
+      pready_next   = 1'b1;
+      pslverr_next  = error;
+      write_ok_next = ~error;
     end else if (read_wait_reg) begin
       pready_next  = 1'b1;
       pslverr_next = read_error_reg;
@@ -223,21 +223,21 @@ module sfj_csr (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pready_reg       <= 1'b0;
-      pslverr_reg      <= 1'b0;
-      prdata_reg       <= 32'd0;
-      write_access_reg <= 1'b0;
-      read_wait_reg    <= 1'b0;
-      read_error_reg   <= 1'b0;
-      access_addr_reg  <= {WORD_ADDR_W{1'b0}};
+      pready_reg      <= 1'b0;
+      pslverr_reg     <= 1'b0;
+      prdata_reg      <= 32'd0;
+      write_ok_reg    <= 1'b0;
+      read_wait_reg   <= 1'b0;
+      read_error_reg  <= 1'b0;
+      access_addr_reg <= {WORD_ADDR_W{1'b0}};
     end else begin
-      pready_reg       <= pready_next;
-      pslverr_reg      <= pslverr_next;
-      prdata_reg       <= prdata_next;
-      write_access_reg <= write_start;
-      read_wait_reg    <= read_start;
-      read_error_reg   <= read_start & error;
-      access_addr_reg  <= word_addr;
+      pready_reg      <= pready_next;
+      pslverr_reg     <= pslverr_next;
+      prdata_reg      <= prdata_next;
+      write_ok_reg    <= write_ok_next;
+      read_wait_reg   <= read_start;
+      read_error_reg  <= read_start & error;
+      access_addr_reg <= word_addr;
     end
   end
 
