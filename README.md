@@ -47,13 +47,13 @@ The interface, every register and the bit-exact arithmetic are specified in
 |---|---|---|---|
 | Latency, nominal trailer to beat 0 | 39 clocks on every one of 10,006 frames, none lost | constant, at most 40 | `make test` (`full_occupancy`) |
 | Calibrated ET against double precision | 100% of 215,232 jets within 1 LSB, largest difference 0.524 LSB | 99.9% within 1 LSB, all within 2 LSB | `make accuracy` after `make test` |
-| Whole instance at 480 MHz, slow ASAP7 corner | worst slack -129.6 ps, 12 failing endpoints, all from `s_apb_paddr` to the spy memory read word in `sfj_csr` (missed); 711,242 cells; two runs on the same RTL agree; the layout estimate of synthesis meets the clock with 41 ps to spare | no negative slack | `make synth` |
+| Whole instance at 480 MHz, slow ASAP7 corner | worst slack -10.4 ps, 1 failing endpoint, from `s_apb_paddr[6]` to the write enable register of `sfj_csr` (missed); 711,498 cells; two runs on the same RTL agree; the layout estimate of synthesis meets the clock with 15 ps to spare | no negative slack | `make synth` |
 | Synthesized netlist from X | `basic` passes, 18 frames and 3 responses match, every control output known on all 298 clocks after reset | one top-level test passes, control outputs known after reset | `make gatesim` after `make synth` |
 | Line and branch coverage of the RTL, cover points | 380 of 382 lines, 358 of 358 branches, 166 of 166 cover points (126 of them in the datapath checkers) | 90%, every cover point hit | `make coverage` |
 | Layout of every unit, slow and fast corner | all 13 units pass: every net routed, no router DRC or antenna violation, no negative setup or hold slack, routed netlist proved equal to its RTL (table below) | every net routed, no violation, no negative slack, equivalent | `make pnr PNR_UNITS=...` |
 
-The layout runs each took one unit on 2 threads of a shared machine. Slacks
-are in ps at the slow (WC) and fast (BC) corner.
+The layout runs each took one unit on 2 threads of a shared machine
+(`sfj_csr` on 3). Slacks are in ps at the slow (WC) and fast (BC) corner.
 
 | Unit | Cells | Die (um) | Setup WC / BC | Hold WC / BC | Measured by |
 |---|---|---|---|---|---|
@@ -69,7 +69,7 @@ are in ps at the slow (WC) and fast (BC) corner.
 | `sfj_cal` | 144,541 | 180 x 180 | +712.3 / +1,163.7 | +40.1 / +8.7 | `make pnr PNR_UNITS=sfj_cal` |
 | `sfj_sort_merge` | 101,999 | 156 x 156 | +805.5 / +1,187.4 | +39.8 / +7.2 | `make pnr PNR_UNITS=sfj_sort_merge` |
 | `sfj_tx` | 24,677 | 75.1 x 75.1 | +712.6 / +1,220.8 | +19.7 / +10.0 | `make pnr PNR_UNITS=sfj_tx` |
-| `sfj_csr` (25 spy macros) | 68,780 | 181 x 181 | +627.4 / +822.8 | +50.5 / +6.8 | `make pnr PNR_UNITS=sfj_csr` |
+| `sfj_csr` (25 spy macros) | 68,882 | 181 x 181 | +508.8 / +757.4 | +38.6 / +8.2 | `make pnr PNR_UNITS=sfj_csr` |
 
 The largest unit, `sfj_lmax`, took 37 minutes from synthesis to the
 equivalence proof (27 minutes of layout flow, 2.6 GB at most). About a
