@@ -254,7 +254,8 @@ Corner cases
 each window size, the datapath corner cases that the model's candidates
 contain: a row group of 12 candidates, ties in calibrated ET and where
 they fall in the list, plateaus, seed-gated neighbours at the η edges,
-rows 0 and 39 and columns 6 and 21, pileup above the window sum, each ET
+plateaus and seed-gated neighbours across a row-group boundary, rows 0 and
+39 and columns 6 and 21, pileup above and exactly equal to the window sum, each ET
 and η bin, calibration overflow, count and sum thresholds, the suspect
 reach of a single bad-CRC column and saturated towers in the halo. It also
 finds a swap on a crossing with a bad CRC and a pending swap held by

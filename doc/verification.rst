@@ -266,9 +266,10 @@ Test                    Seed  Stimulus
 ``list_ties``           39    12 candidates in row groups 0, 3, 6 and 9, up to 84 in a
                               crossing, ties in calibrated ET in one group and across
                               groups, tied pairs at list places 12 and 13
-``maxima_edges``        40    Plateaus of equal keys, jets on rows 0 and 39 beside a
-                              neighbour without a seed, jets on columns 6 and 21,
-                              pileup above the window sum
+``maxima_edges``        40    Plateaus of equal keys, one across a row-group boundary,
+                              jets on rows 0, 2, 3, 36, 37 and 39 beside a neighbour
+                              without a seed, jets on columns 6 and 21, pileup above
+                              and exactly equal to the window sum
 ``calib_bins``          41    Every ET bin in every η bin, jets in every count band and
                               on ``SUM_THR`` and ``CNT_THR``, equal calibrated ET from
                               window sums of 180 and 240 at list places 12 and 13,
@@ -309,11 +310,12 @@ Equal calibrated ET across groups and in one group,     ``list_ties``
 by η and by φ, and a tied pair at places 12 and 13
 Equal calibrated ET from different window sums, the     ``calib_bins``
 smaller sum at place 12 by its lower η
-Plateau with one candidate                              ``maxima_edges``
+Plateau with one candidate, also across a row-group     ``maxima_edges``
+boundary
 Candidate on row 0 or 39 that a neighbour without a     ``maxima_edges``
 seed and with a larger window sum would suppress
 Candidates on rows 0 and 39 and columns 6 and 21        ``maxima_edges``
-Pileup above the window sum                             ``maxima_edges``
+Pileup above the window sum and exactly equal to it     ``maxima_edges``
 Every ET bin in every η bin                             ``calib_bins``
 Calibrated ET of exactly 16383, of 16383.5 rounded to   ``calib_bins``
 16384 and saturated, and above it
@@ -324,7 +326,10 @@ x+h+3 (not suspect)
 Saturated tower in the halo alone flags a core jet      ``suspect_reach``
 ======================================================= ===================
 
-Every case is reachable at every size. A row group can hold 12 candidates
+Every case is reachable at every size. The generator also reports a
+candidate in a clipped edge row whose neighbour without a seed lies in the
+next row group inward, which only 7x7 and 9x9 can meet (rows 2 and 37, and
+for 9x9 also rows 3 and 36), so it is not required of 5x5. A row group can hold 12 candidates
 even with 9x9 windows, because neighbours that fail the seed impose
 nothing, so towers three rows or columns apart with nothing between them
 are all candidates whatever their window sums. The tied pairs at places 12

@@ -31,12 +31,15 @@ SIZED_CASES = [
     "tie in a group at places 12 and 13",
     "tie of different window sums at places 12 and 13",
     "plateau with one candidate",
+    "plateau across row groups",
     "seed-gated neighbour at an eta edge",
+    "seed-gated neighbour across row groups",
     "row 0",
     "row 39",
     "column 6",
     "column 21",
     "pileup above the window sum",
+    "pileup equal to the window sum",
     *[f"ET bin {b}" for b in range(8)],
     *[f"eta bin {g}" for g in range(10)],
     "every ET bin in every eta bin",
@@ -215,12 +218,26 @@ class Finder:
                         self.add(s, "seed-gated neighbour at an eta edge", f"{at}, neighbour ({rr},{cc})")
                         break
 
+            # Neighbours in another row group
+            for rr, cc, earlier in neighbours(row, x):
+                if rr // GROUP_ROWS == row // GROUP_ROWS:
+                    continue
+                if not earlier and seed[rr, cc] and key[rr, cc] == key[row, x]:
+                    self.add(s, "plateau across row groups", f"{at}, neighbour ({rr},{cc})")
+                larger = key[rr, cc] >= key[row, x] if earlier else key[rr, cc] > key[row, x]
+                if (row < h or row > ROWS - 1 - h) and not seed[rr, cc] and larger:
+                    self.add(s, "seed-gated neighbour across row groups", f"{at}, neighbour ({rr},{cc})")
+
             # Pileup clamp
             pileup = pileup_of(et, config, row, h)
             if pileup > (jet["w"] << 14):
                 self.add(s, "pileup above the window sum", f"{at}, W {jet['w']}")
                 if jet["et_sub"] != 0:
                     self.disagreements.append(f"size {s}, {at}: pileup above the sum but ET_sub {jet['et_sub']}")
+            if jet["w"] and pileup == (jet["w"] << 14):
+                self.add(s, "pileup equal to the window sum", f"{at}, W {jet['w']}")
+                if jet["et_sub"] != 0:
+                    self.disagreements.append(f"size {s}, {at}: pileup equal to the sum but ET_sub {jet['et_sub']}")
 
             # Bins and calibration
             et_bin = int((config.edges[s] <= jet["w"]).sum())

@@ -80,9 +80,10 @@ Scenarios and their named seeds:
   list_ties       39  12 candidates in a row group, more than 12 in a
                       crossing, equal ET in one group and across groups,
                       tied pairs at list places 12 and 13
-  maxima_edges    40  plateaus, jets on rows 0 and 39 and columns 6 and 21
-                      beside neighbours without a seed, pileup above the
-                      window sum
+  maxima_edges    40  plateaus, also across a row-group boundary, jets on
+                      rows 0, 2, 3, 36, 37 and 39 and columns 6 and 21
+                      beside neighbours without a seed, pileup above and
+                      exactly at the window sum
   calib_bins      41  every ET bin in every eta bin, jets in every count
                       band and on the thresholds, a tie in calibrated ET
                       from different window sums, calibrated ET at 16383,
@@ -1903,6 +1904,20 @@ def scenario_maxima_edges(sc, crossings):
     et[12:30, 10:19] = 0
     towers_at({(20, 14): 20, (16, 12): 25, (25, 16): 22}, et)
     cases.append((pack(et), "seeds of 20 to 25 in a gap 9 columns wide, towers of 35 below the cap of 40 around"))
+
+    # Seed-gated neighbours one row group inward from the clipped edge rows
+    et = np.ones((ROWS, LANES), np.int64)
+    towers_at({(2, 12): 200, (37, 19): 200, (3, 7): 150, (36, 16): 150}, et)
+    cases.append((pack(et), "towers on rows 2, 3, 36 and 37 over 1 count, seed 20"))
+
+    # Pileup exactly equal to the window sum
+    # Sixteen towers of 10 below the cap of 40 in every row make each row
+    # density exactly 10, and the peak of 20 beside a tower of 0 keeps the
+    # row total, so every window around the peak sums to its pileup.
+    et = np.full((ROWS, LANES), 40, np.int64)
+    et[:, 6:22] = 10
+    towers_at({(20, 13): 20, (20, 14): 0}, et)
+    cases.append((pack(et), "a seed of 20 beside a tower of 0 in a band of 10, pileup equal to the window sum"))
     _directed(sc, SEEDS["maxima_edges"], cases, pairs)
 
 
@@ -2049,8 +2064,9 @@ CORNER_CASES = {
     "list_ties": ["group of 12", "list drops jets", "later group pushes a listed jet out",
                   "tie across groups, both listed", "tie across groups at places 12 and 13",
                   "tie in a group by eta", "tie in a group by phi", "tie in a group at places 12 and 13"],
-    "maxima_edges": ["plateau with one candidate", "seed-gated neighbour at an eta edge", "row 0", "row 39",
-                     "column 6", "column 21", "pileup above the window sum"],
+    "maxima_edges": ["plateau with one candidate", "plateau across row groups", "seed-gated neighbour at an eta edge",
+                     "row 0", "row 39", "column 6", "column 21", "pileup above the window sum",
+                     "pileup equal to the window sum"],
     "calib_bins": [f"ET bin {b}" for b in range(8)] + [f"eta bin {g}" for g in range(10)] + [
         "every ET bin in every eta bin", "tie of different window sums at places 12 and 13",
         "calibrated ET overflow with its flag",
