@@ -437,9 +437,11 @@ properties in bound checkers of their own, listed in ``rtl/chk/sfj_cov.f``
 reads only its ports and tokens. Where a point needs history, the checker
 keeps a small shadow state: the active edges and thresholds (loaded with
 the swapping crossing like the units), the lane flags of the crossings in
-flight, the saturated towers of two crossings, and the jets of each group
-until the merged list that holds them leaves. Lags are taken from the
-``SFJ_LAT_*`` defines or matched through the token's group.
+flight, the saturated towers of two crossings, the last two rows of keys
+and seeds of the previous row group, the row densities of two crossings,
+and the jets of each group until the group leaves the merge together with
+the list of the previous clock. Lags are taken from the ``SFJ_LAT_*``
+defines or matched through the token's group.
 
 Verilator keeps a separate count for each instance, but merges the points
 of a generate loop into one. The checkers therefore instantiate their
@@ -457,61 +459,68 @@ point is not named in this test plan. The listed tests are checked on
 their own runs, so the table below is measured rather than written by
 hand.
 
-Every point applies to every size. The spacing rule of the local maxima
+Every point applies to every size except the seed gate across a row-group
+boundary. With 5x5 windows the clipped edge rows (0, 1, 38 and 39) have no neighbour
+outside their own row group, so that point is written once for 7x7 and
+once for 9x9 in ``sfj_lmax_cov`` itself. The spacing rule of the local maxima
 allows 12 candidates in one group at each size (two rows three apart, six
 columns three apart, with seeds that leave the empty positions out), the
 windows of every size are clipped at both η edges, and the suspect reach
 of 9x9 (columns x-6 to x+6) still leaves a core column with a lane just
 outside it on each side.
 
-============================================= =================================================================================================== =============================================
-Point                                         Reached when                                                                                        Test that hits it                            
-============================================= =================================================================================================== =============================================
-``sfj_sort_compact_cov`` ``c_group_full``     A group with 12 candidates, the most the compactor takes                                            ``lone_tower``
-``sfj_sort_compact_cov`` ``c_crossing_over``  More than 12 candidates in one crossing, so the list drops jets                                     ``lone_tower``
-``sfj_sort_merge_cov`` ``c_tie_list``         A jet of a later group ties in ET with a listed jet, and both stay listed                           ``lone_tower``
-``sfj_sort_merge_cov`` ``c_tie_group_row``    Two jets of one group on different rows tie in ET, and both stay listed                             ``lone_tower``
-``sfj_sort_merge_cov`` ``c_tie_group_column`` Two jets of one row tie in ET, and both stay listed                                                 ``lone_tower``
-``sfj_lmax_cov`` ``c_plateau_one``            Two seed-passing neighbours in one group have equal keys, and the first is a candidate              ``compact_jet``
-``sfj_lmax_cov`` ``c_seed_gated_edge``        A candidate in a clipped edge row has a neighbour without a seed whose key would have suppressed it ``eta_edge`` (5x5, 7x7); ``lone_tower`` (9x9)
-``sfj_lmax_cov`` ``c_row_first``              A candidate in η row 0                                                                              ``lone_tower``
-``sfj_lmax_cov`` ``c_row_last``               A candidate in η row 39                                                                             ``lone_tower``
-``sfj_lmax_cov`` ``c_col_first``              A candidate in core column 6                                                                        ``lone_tower``
-``sfj_lmax_cov`` ``c_col_last``               A candidate in core column 21                                                                       ``lone_tower``
-``sfj_pu_cov`` ``c_clamp_zero``               A window with a non-zero sum leaves the pileup unit with ET_sub 0                                   ``pileup_above``
-``sfj_cal_cov`` ``c_et_bin0``                 ET bin 0 selected from the active edges                                                             ``lone_tower``
-``sfj_cal_cov`` ``c_et_bin1``                 ET bin 1 selected from the active edges                                                             ``random``
-``sfj_cal_cov`` ``c_et_bin2``                 ET bin 2 selected from the active edges                                                             ``random``
-``sfj_cal_cov`` ``c_et_bin3``                 ET bin 3 selected from the active edges                                                             ``random``
-``sfj_cal_cov`` ``c_et_bin4``                 ET bin 4 selected from the active edges                                                             ``random``
-``sfj_cal_cov`` ``c_et_bin5``                 ET bin 5 selected from the active edges                                                             ``random``
-``sfj_cal_cov`` ``c_et_bin6``                 ET bin 6 selected from the active edges                                                             ``random``
-``sfj_cal_cov`` ``c_et_bin7``                 ET bin 7 selected from the active edges                                                             ``random``
-``sfj_cal_cov`` ``c_eta_bin0``                η bin 0 selected                                                                                    ``lone_tower``
-``sfj_cal_cov`` ``c_eta_bin1``                η bin 1 selected                                                                                    ``lone_tower``
-``sfj_cal_cov`` ``c_eta_bin2``                η bin 2 selected                                                                                    ``compact_jet``
-``sfj_cal_cov`` ``c_eta_bin3``                η bin 3 selected                                                                                    ``lone_tower``
-``sfj_cal_cov`` ``c_eta_bin4``                η bin 4 selected                                                                                    ``lone_tower``
-``sfj_cal_cov`` ``c_eta_bin5``                η bin 5 selected                                                                                    ``lone_tower``
-``sfj_cal_cov`` ``c_eta_bin6``                η bin 6 selected                                                                                    ``lone_tower``
-``sfj_cal_cov`` ``c_eta_bin7``                η bin 7 selected                                                                                    ``lone_tower``
-``sfj_cal_cov`` ``c_eta_bin8``                η bin 8 selected                                                                                    ``lone_tower``
-``sfj_cal_cov`` ``c_eta_bin9``                η bin 9 selected                                                                                    ``lone_tower``
-``sfj_cal_cov`` ``c_et_overflow``             Calibrated ET 16383 with the saturated flag, in a window without a saturated tower                  ``compact_jet``
-``sfj_halo_cov`` ``c_halo_saturated``         A core jet flagged saturated whose saturated towers are all in the halo                             ``core_halo``
-``sfj_tx_cov`` ``c_reach_low``                A listed jet without a bad tower and a bad CRC at column x-h-2, no other lane flag in its reach     ``lane_errors``
-``sfj_tx_cov`` ``c_reach_high``               The same at column x+h+2                                                                            ``lane_errors``
-``sfj_tx_cov`` ``c_outside_low``              A bad CRC at column x-h-3 and no lane flag in the reach                                             ``lane_errors``
-``sfj_tx_cov`` ``c_outside_high``             The same at column x+h+3                                                                            ``lane_errors``
-``sfj_tx_cov`` ``c_sum_split``                A crossing with candidates both at or above and below ``SUM_THR[s]``                                ``random``
-``sfj_tx_cov`` ``c_count_split0``             The same for ``CNT_THR[s][0]``                                                                      ``random``
-``sfj_tx_cov`` ``c_count_split1``             The same for ``CNT_THR[s][1]``                                                                      ``random``
-``sfj_tx_cov`` ``c_count_split2``             The same for ``CNT_THR[s][2]``                                                                      ``random``
-``sfj_tx_cov`` ``c_count_split3``             The same for ``CNT_THR[s][3]``                                                                      ``random``
-``sfj_tx_cov`` ``c_swap_badcrc``              A crossing that swaps in the new configuration has a bad CRC                                        ``swap_badcrc``
-``sfj_ttc_cov`` ``c_swap_req_disabled``       ``SWAP_REQ`` acts while ``swap_enable`` is low                                                      ``eta_edge``
-``sfj_ttc_cov`` ``c_swap_held``               An orbit marker arrives with a swap pending and ``swap_enable`` low                                 ``swap_enable``
-============================================= =================================================================================================== =============================================
+================================================= ======================================================================================================================================== =============================================
+Point                                             Reached when                                                                                                                             Test that hits it
+================================================= ======================================================================================================================================== =============================================
+``sfj_sort_compact_cov`` ``c_group_full``         A group with 12 candidates, the most the compactor takes                                                                                 ``lone_tower``
+``sfj_sort_compact_cov`` ``c_crossing_over``      More than 12 candidates in one crossing, so the list drops jets                                                                          ``lone_tower``
+``sfj_sort_merge_cov`` ``c_tie_list``             A jet that the sorter passes to the merge ties in ET with a jet of the list it meets there, or with a jet of the other group of its pair ``list_ties``
+``sfj_sort_merge_cov`` ``c_tie_group_row``        Two jets of one group on different rows tie in ET, and the sorter keeps the first                                                        ``list_ties``
+``sfj_sort_merge_cov`` ``c_tie_group_column``     Two jets of one row tie in ET, and the sorter keeps the first                                                                            ``list_ties``
+``sfj_lmax_cov`` ``c_plateau_one``                Two seed-passing neighbours in one group have equal keys, and the first is a candidate                                                   ``compact_jet``
+``sfj_lmax_cov`` ``c_plateau_one_across``         A seed-passing position in rows 2 or 3 of a group and one in the next group have equal keys, and the first is a candidate                ``maxima_edges``
+``sfj_lmax_cov`` ``c_seed_gated_edge``            A candidate in a clipped edge row has a neighbour without a seed whose key would have suppressed it                                      ``eta_edge`` (5x5, 7x7); ``lone_tower`` (9x9)
+``sfj_lmax_cov`` ``c_seed_gated_edge_across_7x7`` A 7x7 candidate in a clipped edge row has a neighbour without a seed in the next row group whose key would have suppressed it            ``maxima_edges``
+``sfj_lmax_cov`` ``c_seed_gated_edge_across_9x9`` The same for 9x9                                                                                                                         ``maxima_edges``
+``sfj_lmax_cov`` ``c_row_first``                  A candidate in η row 0                                                                                                                   ``lone_tower``
+``sfj_lmax_cov`` ``c_row_last``                   A candidate in η row 39                                                                                                                  ``lone_tower``
+``sfj_lmax_cov`` ``c_col_first``                  A candidate in core column 6                                                                                                             ``lone_tower``
+``sfj_lmax_cov`` ``c_col_last``                   A candidate in core column 21                                                                                                            ``lone_tower``
+``sfj_pu_cov`` ``c_clamp_above``                  A window with a non-zero sum leaves the pileup unit with ET_sub 0, and its pileup is above W * 2^14                                      ``maxima_edges``
+``sfj_pu_cov`` ``c_clamp_equal``                  The same with a pileup of exactly W * 2^14                                                                                               ``maxima_edges``
+``sfj_cal_cov`` ``c_et_bin0``                     ET bin 0 selected from the active edges                                                                                                  ``lone_tower``
+``sfj_cal_cov`` ``c_et_bin1``                     ET bin 1 selected from the active edges                                                                                                  ``random``
+``sfj_cal_cov`` ``c_et_bin2``                     ET bin 2 selected from the active edges                                                                                                  ``random``
+``sfj_cal_cov`` ``c_et_bin3``                     ET bin 3 selected from the active edges                                                                                                  ``random``
+``sfj_cal_cov`` ``c_et_bin4``                     ET bin 4 selected from the active edges                                                                                                  ``random``
+``sfj_cal_cov`` ``c_et_bin5``                     ET bin 5 selected from the active edges                                                                                                  ``random``
+``sfj_cal_cov`` ``c_et_bin6``                     ET bin 6 selected from the active edges                                                                                                  ``random``
+``sfj_cal_cov`` ``c_et_bin7``                     ET bin 7 selected from the active edges                                                                                                  ``random``
+``sfj_cal_cov`` ``c_eta_bin0``                    η bin 0 selected                                                                                                                         ``lone_tower``
+``sfj_cal_cov`` ``c_eta_bin1``                    η bin 1 selected                                                                                                                         ``lone_tower``
+``sfj_cal_cov`` ``c_eta_bin2``                    η bin 2 selected                                                                                                                         ``compact_jet``
+``sfj_cal_cov`` ``c_eta_bin3``                    η bin 3 selected                                                                                                                         ``lone_tower``
+``sfj_cal_cov`` ``c_eta_bin4``                    η bin 4 selected                                                                                                                         ``lone_tower``
+``sfj_cal_cov`` ``c_eta_bin5``                    η bin 5 selected                                                                                                                         ``lone_tower``
+``sfj_cal_cov`` ``c_eta_bin6``                    η bin 6 selected                                                                                                                         ``lone_tower``
+``sfj_cal_cov`` ``c_eta_bin7``                    η bin 7 selected                                                                                                                         ``lone_tower``
+``sfj_cal_cov`` ``c_eta_bin8``                    η bin 8 selected                                                                                                                         ``lone_tower``
+``sfj_cal_cov`` ``c_eta_bin9``                    η bin 9 selected                                                                                                                         ``lone_tower``
+``sfj_cal_cov`` ``c_et_overflow``                 Calibrated ET 16383 with the saturated flag, in a window without a saturated tower                                                       ``compact_jet``
+``sfj_halo_cov`` ``c_halo_saturated``             A core jet flagged saturated whose saturated towers are all in the halo                                                                  ``core_halo``
+``sfj_tx_cov`` ``c_reach_low``                    A listed jet without a bad tower and a bad CRC at column x-h-2, no other lane flag in its reach                                          ``lane_errors``
+``sfj_tx_cov`` ``c_reach_high``                   The same at column x+h+2                                                                                                                 ``lane_errors``
+``sfj_tx_cov`` ``c_outside_low``                  A bad CRC at column x-h-3 and no lane flag in the reach                                                                                  ``lane_errors``
+``sfj_tx_cov`` ``c_outside_high``                 The same at column x+h+3                                                                                                                 ``lane_errors``
+``sfj_tx_cov`` ``c_sum_split``                    A crossing with candidates both at or above and below ``SUM_THR[s]``                                                                     ``random``
+``sfj_tx_cov`` ``c_count_split0``                 The same for ``CNT_THR[s][0]``                                                                                                           ``random``
+``sfj_tx_cov`` ``c_count_split1``                 The same for ``CNT_THR[s][1]``                                                                                                           ``random``
+``sfj_tx_cov`` ``c_count_split2``                 The same for ``CNT_THR[s][2]``                                                                                                           ``random``
+``sfj_tx_cov`` ``c_count_split3``                 The same for ``CNT_THR[s][3]``                                                                                                           ``random``
+``sfj_tx_cov`` ``c_swap_badcrc``                  A crossing that swaps in the new configuration has a bad CRC                                                                             ``swap_badcrc``
+``sfj_ttc_cov`` ``c_swap_req_disabled``           ``SWAP_REQ`` acts while ``swap_enable`` is low                                                                                           ``eta_edge``
+``sfj_ttc_cov`` ``c_swap_held``                   An orbit marker arrives with a swap pending and ``swap_enable`` low                                                                      ``swap_enable``
+================================================= ======================================================================================================================================== =============================================
 
 Targets
 -------
@@ -1017,6 +1026,11 @@ Total      380 of 382       358 of 358
 The two lines of ``sfj_tx`` without a hit are the loop of ``crc_rows``, a
 function that builds the CRC matrix from a constant. All 166 cover points
 were hit: the 40 of the testbench and the 126 of the datapath checkers.
+That run came before the clamp point was split and the points across a
+row-group boundary were added, which bring the datapath checkers to 134
+points. The new and changed points were run only in the tests named for
+them in `Datapath cover points`_, and the whole ``make coverage`` has not
+been run again since.
 
 Mutation testing
 ----------------

@@ -11,7 +11,8 @@ module sfj_lmax_cov_size #(
     input logic [ `SFJ_GROUP_WINDOWS*`SFJ_ET_W-1:0] s_center_et,
     input logic [           `SFJ_GROUP_WINDOWS-1:0] s_seed,
     input logic [                   `SFJ_TOK_W-1:0] m_tok,
-    input logic [              `SFJ_GROUP_CORE-1:0] m_cand
+    input logic [              `SFJ_GROUP_CORE-1:0] m_cand,
+    output logic                                    gated_across_hit
 );
 
   localparam int HALF = `SFJ_HALF(SIZE);
@@ -92,6 +93,106 @@ module sfj_lmax_cov_size #(
     end
   end
 
+  // Keep the last two rows of the previous group
+  localparam int TAIL = 2 * WIN_COLS;
+
+  logic [TAIL*KEY_W-1:0] tail_key;
+  logic [TAIL-1:0] tail_seed;
+  logic tail_valid;
+  logic [3:0] tail_group;
+  logic [`SFJ_XNUM_W-1:0] tail_xnum;
+  logic linked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) tail_valid <= 1'b0;
+    else tail_valid <= s_tok[`SFJ_TOK_GVALID];
+    tail_group <= s_tok[`SFJ_TOK_GROUP];
+    tail_xnum  <= s_tok[`SFJ_TOK_XNUM];
+    for (int i = 0; i < TAIL; i++) begin
+      tail_key[i*KEY_W+:KEY_W] <= key_of(GROUP_ROWS - 2 + i / WIN_COLS, i % WIN_COLS);
+      tail_seed[i] <= s_seed[(GROUP_ROWS-2)*WIN_COLS+i];
+    end
+  end
+
+  // Neighbours across a group boundary exist only for consecutive groups of one crossing
+  assign linked = tail_valid && s_tok[`SFJ_TOK_GVALID] && (int'(s_tok[`SFJ_TOK_GROUP]) < GROUPS) &&
+      (s_tok[`SFJ_TOK_GROUP] == tail_group + 4'd1) && (s_tok[`SFJ_TOK_XNUM] == tail_xnum);
+
+  // Mark plateau and seed-gated positions whose neighbour lies in the next group
+  // Rows 2 and 3 of the held group meet rows 0 and 1 of the entering one.
+  // The held group takes the plateau firsts and the gated positions with a
+  // later neighbour, the entering group those with an earlier neighbour.
+  logic [CORE-1:0] plateau_across[GROUPS];
+  logic [CORE-1:0] gated_across[GROUPS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int group = 0; group < GROUPS; group++) begin
+        plateau_across[group] <= '0;
+        gated_across[group] <= '0;
+      end
+    end else if (s_tok[`SFJ_TOK_GVALID] && (int'(s_tok[`SFJ_TOK_GROUP]) < GROUPS)) begin
+      logic [CORE-1:0] first_above;
+      logic [CORE-1:0] gated_above;
+      logic [CORE-1:0] gated_below;
+      first_above = '0;
+      gated_above = '0;
+      gated_below = '0;
+      if (linked) begin
+        /*verilator unroll_disable*/
+        for (int tail_row = 0; tail_row < 2; tail_row++) begin
+          /*verilator unroll_disable*/
+          for (int row = 0; row < 2; row++) begin
+            /*verilator unroll_disable*/
+            for (int x = 0; x < CORE_COLS; x++) begin
+              for (int dx = -2; dx <= 2; dx++) begin
+                int column;
+                int above_row;
+                int below_row;
+                logic [KEY_W-1:0] above_key;
+                logic [KEY_W-1:0] below_key;
+                logic above_seed;
+                logic below_seed;
+                column = x + CORE_OFFSET;
+                above_row = GROUP_ROWS * int'(tail_group) + GROUP_ROWS - 2 + tail_row;
+                below_row = GROUP_ROWS * int'(s_tok[`SFJ_TOK_GROUP]) + row;
+
+                // Position x of the held group against the entering group
+                if ((below_row - above_row <= 2) && (column + dx >= 0) && (column + dx < WIN_COLS)) begin
+                  above_key = tail_key[(tail_row*WIN_COLS+column)*KEY_W+:KEY_W];
+                  above_seed = tail_seed[tail_row*WIN_COLS+column];
+                  below_key = key_of(row, column + dx);
+                  below_seed = s_seed[row*WIN_COLS+column+dx];
+                  if (above_seed && below_seed && (below_key == above_key)) begin
+                    first_above[(GROUP_ROWS-2+tail_row)*CORE_COLS+x] = 1'b1;
+                  end
+                  if (above_seed && !below_seed && (below_key > above_key) &&
+                      ((above_row < HALF) || (above_row > ROWS - 1 - HALF))) begin
+                    gated_above[(GROUP_ROWS-2+tail_row)*CORE_COLS+x] = 1'b1;
+                  end
+
+                  // Position x of the entering group against the held group
+                  above_key = tail_key[(tail_row*WIN_COLS+column+dx)*KEY_W+:KEY_W];
+                  above_seed = tail_seed[tail_row*WIN_COLS+column+dx];
+                  below_key = key_of(row, column);
+                  below_seed = s_seed[row*WIN_COLS+column];
+                  if (below_seed && !above_seed && (above_key >= below_key) &&
+                      ((below_row < HALF) || (below_row > ROWS - 1 - HALF))) begin
+                    gated_below[row*CORE_COLS+x] = 1'b1;
+                  end
+                end
+              end
+            end
+          end
+        end
+        plateau_across[tail_group] <= first_above;
+        gated_across[tail_group] <= gated_across[tail_group] | gated_above;
+      end
+      plateau_across[s_tok[`SFJ_TOK_GROUP]] <= '0;
+      gated_across[s_tok[`SFJ_TOK_GROUP]] <= gated_below;
+    end
+  end
+
   // Candidates in the outer rows and columns
   logic [CORE_COLS-1:0] first_row;
   logic [CORE_COLS-1:0] last_row;
@@ -131,6 +232,14 @@ module sfj_lmax_cov_size #(
   cover property (@(posedge clk) disable iff (!rst_n)
       out_group_valid && ((m_cand & gated_edge[m_tok[`SFJ_TOK_GROUP]]) != '0));
 
+  c_plateau_one_across :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      out_group_valid && ((m_cand & plateau_across[m_tok[`SFJ_TOK_GROUP]]) != '0));
+
+  // 5x5 has no edge row within two rows of another group, so its cover is
+  // left out and the hit is passed up for the larger sizes alone
+  assign gated_across_hit = out_group_valid && ((m_cand & gated_across[m_tok[`SFJ_TOK_GROUP]]) != '0);
+
 endmodule
 
 module sfj_lmax_cov (
@@ -148,6 +257,8 @@ module sfj_lmax_cov (
   localparam int SUMS = `SFJ_GROUP_WINDOWS * `SFJ_SUM_W;
   localparam int CORE = `SFJ_GROUP_CORE;
 
+  logic [`SFJ_SIZES-1:0] gated_across_hit;
+
   // One instance per size, named so that each keeps its own counts
   sfj_lmax_cov_size #(
       .SIZE(0)
@@ -159,7 +270,8 @@ module sfj_lmax_cov (
       .s_center_et(s_center_et),
       .s_seed     (s_seed[0*WINDOWS+:WINDOWS]),
       .m_tok      (m_tok),
-      .m_cand     (m_cand[0*CORE+:CORE])
+      .m_cand     (m_cand[0*CORE+:CORE]),
+      .gated_across_hit(gated_across_hit[0])
   );
 
   sfj_lmax_cov_size #(
@@ -172,7 +284,8 @@ module sfj_lmax_cov (
       .s_center_et(s_center_et),
       .s_seed     (s_seed[1*WINDOWS+:WINDOWS]),
       .m_tok      (m_tok),
-      .m_cand     (m_cand[1*CORE+:CORE])
+      .m_cand     (m_cand[1*CORE+:CORE]),
+      .gated_across_hit(gated_across_hit[1])
   );
 
   sfj_lmax_cov_size #(
@@ -185,8 +298,15 @@ module sfj_lmax_cov (
       .s_center_et(s_center_et),
       .s_seed     (s_seed[2*WINDOWS+:WINDOWS]),
       .m_tok      (m_tok),
-      .m_cand     (m_cand[2*CORE+:CORE])
+      .m_cand     (m_cand[2*CORE+:CORE]),
+      .gated_across_hit(gated_across_hit[2])
   );
+
+  c_seed_gated_edge_across_7x7 :
+  cover property (@(posedge clk) disable iff (!rst_n) gated_across_hit[1]);
+
+  c_seed_gated_edge_across_9x9 :
+  cover property (@(posedge clk) disable iff (!rst_n) gated_across_hit[2]);
 
 endmodule
 

@@ -84,68 +84,215 @@ endmodule
 module sfj_sort_merge_cov_size #(
     parameter int SIZE = 0
 ) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic [ `SFJ_SLOTS*`SFJ_JET_W-1:0]     s_jet,
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic [                `SFJ_TOK_W-1:0] s_tok,
+    input logic [`SFJ_SLOTS*`SFJ_JET_W-1:0]     s_jet,
     input logic [                `SFJ_TOK_W-1:0] m_tok,
-    input logic [  `SFJ_LIST*`SFJ_JET_W-1:0]     m_list
+    input logic [ `SFJ_LIST*`SFJ_JET_W-1:0]     m_list
 );
 
   if ((SIZE < 0) || (SIZE >= `SFJ_SIZES)) begin : g_size_check
     $error("SIZE %0d is not a window size", SIZE);
   end
 
+  localparam int SLOTS = `SFJ_SLOTS;
   localparam int LIST = `SFJ_LIST;
   localparam int JET_W = `SFJ_JET_W;
+  localparam int LAG = `SFJ_LAT_BITONIC + `SFJ_LAT_MERGE;
 
-  // Find the ties in the list of a finished crossing
-  // The list is read when the token of group 9 leaves, where it holds the
-  // whole crossing whatever the merge's own cadence. A jet in that list
-  // has stayed listed from its own group on, so two tied jets of different
-  // groups there are a later jet meeting a listed one.
-  logic tie_with_list;
+  // Tell whether one valid jet goes ahead of another
+  function automatic logic ahead(input logic [JET_W-1:0] jet, input logic [JET_W-1:0] other);
+    if (jet[`SFJ_JET_ETF] != other[`SFJ_JET_ETF]) return jet[`SFJ_JET_ETF] > other[`SFJ_JET_ETF];
+    return {jet[`SFJ_JET_ROW], jet[`SFJ_JET_COL]} < {other[`SFJ_JET_ROW], other[`SFJ_JET_COL]};
+  endfunction
+
+  function automatic logic tied(input logic [JET_W-1:0] jet, input logic [JET_W-1:0] other);
+    return jet[`SFJ_JET_VALID] && other[`SFJ_JET_VALID] && (jet[`SFJ_JET_ETF] == other[`SFJ_JET_ETF]);
+  endfunction
+
+  // Find the jets of the entering group that the sorter passes on
+  // A group holds up to 16 slots and the sorter keeps its best 12.
+  logic [SLOTS-1:0] entering;
   logic tie_in_group_row;
   logic tie_in_group_column;
-  logic merged_group;
 
-  assign merged_group = m_tok[`SFJ_TOK_GVALID] && (m_tok[`SFJ_TOK_GROUP] == 4'd9);
-
+  // Keep the loops rolled, because unrolled they ran the Verilator build out of memory
   always_comb begin
     logic [JET_W-1:0] jet;
     logic [JET_W-1:0] other;
-    tie_with_list = 1'b0;
+    int place;
+    entering = '0;
     tie_in_group_row = 1'b0;
     tie_in_group_column = 1'b0;
     /*verilator unroll_disable*/
-    for (int i = 0; i < LIST; i++) begin
-      jet = m_list[i*JET_W+:JET_W];
+    for (int i = 0; i < SLOTS; i++) begin
+      jet = s_jet[i*JET_W+:JET_W];
+      place = 0;
       /*verilator unroll_disable*/
-      for (int j = i + 1; j < LIST; j++) begin
-        other = m_list[j*JET_W+:JET_W];
-        if (jet[`SFJ_JET_VALID] && other[`SFJ_JET_VALID] &&
-            (other[`SFJ_JET_ETF] == jet[`SFJ_JET_ETF])) begin
+      for (int j = 0; j < SLOTS; j++) begin
+        other = s_jet[j*JET_W+:JET_W];
+        if ((j != i) && other[`SFJ_JET_VALID] && ahead(other, jet)) place++;
+      end
+      entering[i] = s_tok[`SFJ_TOK_GVALID] && jet[`SFJ_JET_VALID] && (place < LIST);
+    end
+
+    // Count a tie of one group where the sorter keeps at least the first
+    /*verilator unroll_disable*/
+    for (int i = 0; i < SLOTS; i++) begin
+      jet = s_jet[i*JET_W+:JET_W];
+      /*verilator unroll_disable*/
+      for (int j = 0; j < SLOTS; j++) begin
+        other = s_jet[j*JET_W+:JET_W];
+        if ((j != i) && entering[i] && tied(jet, other) && ahead(jet, other)) begin
           if (other[`SFJ_JET_ROW] == jet[`SFJ_JET_ROW]) tie_in_group_column = 1'b1;
-          else if (other[`SFJ_JET_ROW] / 4 == jet[`SFJ_JET_ROW] / 4) tie_in_group_row = 1'b1;
-          else tie_with_list = 1'b1;
+          else tie_in_group_row = 1'b1;
         end
       end
     end
   end
 
+  // Delay the entering jets to the clock that the group leaves the merge
+  // The token is asserted to keep this lag in sfj_sort_merge_chk.
+  logic [SLOTS*JET_W-1:0] jet_line[LAG];
+  logic [SLOTS-1:0] entering_line[LAG];
+  logic [`SFJ_TOK_W-1:0] tok_line[LAG];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 0; k < LAG; k++) tok_line[k] <= '0;
+    end else begin
+      tok_line[0] <= s_tok;
+      for (int k = 1; k < LAG; k++) tok_line[k] <= tok_line[k-1];
+    end
+    jet_line[0] <= s_jet;
+    entering_line[0] <= entering;
+    for (int k = 1; k < LAG; k++) begin
+      jet_line[k] <= jet_line[k-1];
+      entering_line[k] <= entering_line[k-1];
+    end
+  end
+
+  // Keep the list and the group of the previous clock
+  logic [LIST*JET_W-1:0] list_before;
+  logic [SLOTS*JET_W-1:0] group_before;
+  logic [SLOTS-1:0] entering_before;
+  logic [`SFJ_TOK_W-1:0] tok_before;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) tok_before <= '0;
+    else tok_before <= tok_line[LAG-1];
+    list_before <= m_list;
+    group_before <= jet_line[LAG-1];
+    entering_before <= entering_line[LAG-1];
+  end
+
+  // Find a jet of the group that ties with a jet it meets in the merge
+  // A group meets the list of the previous clock, which is the list after
+  // group 2k-1 for both groups of the pair (2k, 2k+1), and the odd group
+  // also meets the even one. Group 0 meets no list, because the merge drops
+  // it there.
+  logic [SLOTS*JET_W-1:0] group_now;
+  logic [SLOTS-1:0] entering_now;
+  logic [3:0] group_number;
+  logic group_out;
+  logic pair_out;
+  logic tie_with_list;
+
+  assign group_now = jet_line[LAG-1];
+  assign entering_now = entering_line[LAG-1];
+  assign group_number = tok_line[LAG-1][`SFJ_TOK_GROUP];
+  assign group_out = tok_line[LAG-1][`SFJ_TOK_GVALID] && (m_tok == tok_line[LAG-1]);
+  assign pair_out = group_out && group_number[0] && tok_before[`SFJ_TOK_GVALID] &&
+      (tok_before[`SFJ_TOK_GROUP] == group_number - 4'd1) &&
+      (tok_before[`SFJ_TOK_XNUM] == tok_line[LAG-1][`SFJ_TOK_XNUM]);
+
+  always_comb begin
+    logic [JET_W-1:0] jet;
+    logic [JET_W-1:0] other;
+    tie_with_list = 1'b0;
+    /*verilator unroll_disable*/
+    for (int i = 0; i < SLOTS; i++) begin
+      jet = group_now[i*JET_W+:JET_W];
+      /*verilator unroll_disable*/
+      for (int j = 0; j < LIST; j++) begin
+        other = list_before[j*JET_W+:JET_W];
+        if (entering_now[i] && (group_number != 4'd0) && tied(jet, other)) tie_with_list = 1'b1;
+      end
+      /*verilator unroll_disable*/
+      for (int j = 0; j < SLOTS; j++) begin
+        other = group_before[j*JET_W+:JET_W];
+        if (entering_now[i] && entering_before[j] && pair_out && tied(jet, other)) tie_with_list = 1'b1;
+      end
+    end
+  end
+
+  // Check the order of every tie that the pair's merge decides
+  // The jets of the list before the pair and of both groups are the whole
+  // choice of the merge. Where the later jet of a tie is listed after the
+  // merge, the earlier one must be listed too, and a_list_sorted of
+  // sfj_sort_merge_chk then checks that it comes first. This catches a tie
+  // lost at place 12, which the order of the list alone cannot show.
+  localparam int CHOICES = LIST + 2 * SLOTS;
+
+  logic tie_order_kept;
+
+  always_comb begin
+    logic [JET_W-1:0] choice[CHOICES];
+    logic [CHOICES-1:0] offered;
+    logic [CHOICES-1:0] listed;
+    for (int k = 0; k < LIST; k++) begin
+      choice[k] = list_before[k*JET_W+:JET_W];
+      offered[k] = choice[k][`SFJ_JET_VALID];
+    end
+    for (int k = 0; k < SLOTS; k++) begin
+      choice[LIST+k] = group_before[k*JET_W+:JET_W];
+      offered[LIST+k] = entering_before[k];
+      choice[LIST+SLOTS+k] = group_now[k*JET_W+:JET_W];
+      offered[LIST+SLOTS+k] = entering_now[k];
+    end
+    listed = '0;
+    /*verilator unroll_disable*/
+    for (int k = 0; k < CHOICES; k++) begin
+      /*verilator unroll_disable*/
+      for (int place = 0; place < LIST; place++) begin
+        if (offered[k] && (m_list[place*JET_W+:JET_W] == choice[k])) listed[k] = 1'b1;
+      end
+    end
+    tie_order_kept = 1'b1;
+    /*verilator unroll_disable*/
+    for (int first = 0; first < CHOICES; first++) begin
+      /*verilator unroll_disable*/
+      for (int second = 0; second < CHOICES; second++) begin
+        if (offered[first] && offered[second] && (first != second) && tied(choice[first], choice[second]) &&
+            ahead(choice[first], choice[second]) && listed[second] && !listed[first]) begin
+          tie_order_kept = 1'b0;
+        end
+      end
+    end
+  end
+
+  logic rst_n_past;
+  always_ff @(posedge clk) rst_n_past <= rst_n;
+
+  a_tie_order :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) pair_out |-> tie_order_kept);
+
   c_tie_list :
-  cover property (@(posedge clk) disable iff (!rst_n) merged_group && tie_with_list);
+  cover property (@(posedge clk) disable iff (!rst_n) group_out && tie_with_list);
 
   c_tie_group_row :
-  cover property (@(posedge clk) disable iff (!rst_n) merged_group && tie_in_group_row);
+  cover property (@(posedge clk) disable iff (!rst_n) s_tok[`SFJ_TOK_GVALID] && tie_in_group_row);
 
   c_tie_group_column :
-  cover property (@(posedge clk) disable iff (!rst_n) merged_group && tie_in_group_column);
+  cover property (@(posedge clk) disable iff (!rst_n) s_tok[`SFJ_TOK_GVALID] && tie_in_group_column);
 
 endmodule
 
 module sfj_sort_merge_cov (
     input logic                                        clk,
     input logic                                        rst_n,
+    input logic [                      `SFJ_TOK_W-1:0] s_tok,
     input logic [`SFJ_SIZES*`SFJ_SLOTS*`SFJ_JET_W-1:0] s_jet,
     input logic [                      `SFJ_TOK_W-1:0] m_tok,
     input logic [ `SFJ_SIZES*`SFJ_LIST*`SFJ_JET_W-1:0] m_list
@@ -159,6 +306,7 @@ module sfj_sort_merge_cov (
   ) u_5x5 (
       .clk   (clk),
       .rst_n (rst_n),
+      .s_tok (s_tok),
       .s_jet (s_jet[0*JETS+:JETS]),
       .m_tok (m_tok),
       .m_list(m_list[0*LIST+:LIST])
@@ -169,6 +317,7 @@ module sfj_sort_merge_cov (
   ) u_7x7 (
       .clk   (clk),
       .rst_n (rst_n),
+      .s_tok (s_tok),
       .s_jet (s_jet[1*JETS+:JETS]),
       .m_tok (m_tok),
       .m_list(m_list[1*LIST+:LIST])
@@ -179,6 +328,7 @@ module sfj_sort_merge_cov (
   ) u_9x9 (
       .clk   (clk),
       .rst_n (rst_n),
+      .s_tok (s_tok),
       .s_jet (s_jet[2*JETS+:JETS]),
       .m_tok (m_tok),
       .m_list(m_list[2*LIST+:LIST])
@@ -196,6 +346,7 @@ bind sfj_sort_compact sfj_sort_compact_cov u_sfj_sort_compact_cov (
 bind sfj_sort_merge sfj_sort_merge_cov u_sfj_sort_merge_cov (
     .clk   (clk),
     .rst_n (rst_n),
+    .s_tok (s_tok),
     .s_jet (s_jet),
     .m_tok (m_tok),
     .m_list(m_list)
