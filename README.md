@@ -49,7 +49,7 @@ The interface, every register and the bit-exact arithmetic are specified in
 | Calibrated ET against double precision | 100% of 215,232 jets within 1 LSB, largest difference 0.524 LSB | 99.9% within 1 LSB, all within 2 LSB | `make accuracy` after `make test` |
 | Whole instance at 480 MHz, slow ASAP7 corner | worst slack -10.4 ps, 1 failing endpoint, from `s_apb_paddr[6]` to the write enable register of `sfj_csr` (missed); 711,498 cells; two runs on the same RTL agree; the layout estimate of synthesis meets the clock with 15 ps to spare | no negative slack | `make synth` |
 | Synthesized netlist from X | `basic` passes, 18 frames and 3 responses match, every control output known on all 298 clocks after reset | one top-level test passes, control outputs known after reset | `make gatesim` after `make synth` |
-| Line and branch coverage of the RTL, cover points | 380 of 382 lines, 358 of 358 branches, 166 of 166 cover points (126 of them in the datapath checkers) | 90%, every cover point hit | `make coverage` |
+| Line and branch coverage of the RTL, cover points | 380 of 382 lines, 358 of 358 branches, 166 of 166 cover points (126 of them in the datapath checkers), measured before the datapath checkers grew to 134 points and not yet run again | 90%, every cover point hit | `make coverage` |
 | Layout of every unit, slow and fast corner | all 13 units pass: every net routed, no router DRC or antenna violation, no negative setup or hold slack, routed netlist proved equal to its RTL (table below) | every net routed, no violation, no negative slack, equivalent | `make pnr PNR_UNITS=...` |
 
 The layout runs each took one unit on 2 threads of a shared machine
