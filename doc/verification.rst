@@ -459,6 +459,15 @@ point is not named in this test plan. The listed tests are checked on
 their own runs, so the table below is measured rather than written by
 hand.
 
+The merge tie points count a tie in the clock that its jets meet, so a tie
+is counted even when both jets leave the list later. How each counted tie
+is resolved is checked on the list by ``a_proof_list`` of the merge twin
+(``sfj_sort_proof_chk.sv``), which compares every list after an odd group
+with its own model, and by ``a_tie_order`` in ``sfj_sort_merge_cov``, which
+requires at every pair merge that the jet with the lower η, then the lower
+φ, is listed wherever its tied partner is. ``a_list_sorted`` of
+``sfj_sort_merge_chk`` checks the order within the list.
+
 Every point applies to every size except the seed gate across a row-group
 boundary. With 5x5 windows the clipped edge rows (0, 1, 38 and 39) have no neighbour
 outside their own row group, so that point is written once for 7x7 and
@@ -486,7 +495,7 @@ Point                                             Reached when                  
 ``sfj_lmax_cov`` ``c_row_last``                   A candidate in η row 39                                                                                                                  ``lone_tower``
 ``sfj_lmax_cov`` ``c_col_first``                  A candidate in core column 6                                                                                                             ``lone_tower``
 ``sfj_lmax_cov`` ``c_col_last``                   A candidate in core column 21                                                                                                            ``lone_tower``
-``sfj_pu_cov`` ``c_clamp_above``                  A window with a non-zero sum leaves the pileup unit with ET_sub 0, and its pileup is above W * 2^14                                      ``maxima_edges``
+``sfj_pu_cov`` ``c_clamp_above``                  A window with a non-zero sum leaves the pileup unit with ET_sub 0, and its pileup is above W * 2^14                                      ``pileup_above``, ``maxima_edges``
 ``sfj_pu_cov`` ``c_clamp_equal``                  The same with a pileup of exactly W * 2^14                                                                                               ``maxima_edges``
 ``sfj_cal_cov`` ``c_et_bin0``                     ET bin 0 selected from the active edges                                                                                                  ``lone_tower``
 ``sfj_cal_cov`` ``c_et_bin1``                     ET bin 1 selected from the active edges                                                                                                  ``random``
