@@ -870,7 +870,10 @@ these differences:
 
 ``dv/formal/twin_bugs.tsv`` lists deliberate test bugs for the twins, each
 applied to a copy of the RTL with a test that must fail on the twin's
-assertion in the four-state simulator. They are not run in CI. You run
+assertion in the four-state simulator. The table also holds one for
+``a_tie_order`` of the merge cover checker (``merge_tie_even_odd``, which
+lets the odd group of a pair win ties against the even one), and
+``list_ties`` fails on it. They are not run in CI. You run
 them with the simulator variables of ``tools/tools.mk`` set:
 
 .. code-block:: sh
