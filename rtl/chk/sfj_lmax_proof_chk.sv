@@ -2,10 +2,13 @@
 `include "sfj_defs.vh"
 
 module sfj_lmax_proof_chk (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic [                `SFJ_TOK_W-1:0] s_tok,
-    input logic [`SFJ_SIZES*`SFJ_GROUP_CORE-1:0] m_cand
+    input logic                                                clk,
+    input logic                                                rst_n,
+    input logic [                              `SFJ_TOK_W-1:0] s_tok,
+    input logic [`SFJ_SIZES*`SFJ_GROUP_WINDOWS*`SFJ_SUM_W-1:0] s_sum,
+    input logic [            `SFJ_GROUP_WINDOWS*`SFJ_ET_W-1:0] s_center_et,
+    input logic [           `SFJ_SIZES*`SFJ_GROUP_WINDOWS-1:0] s_seed,
+    input logic [              `SFJ_SIZES*`SFJ_GROUP_CORE-1:0] m_cand
 );
 
   // Hold off checks in the last clock of a reset
@@ -23,6 +26,16 @@ module sfj_lmax_proof_chk (
   localparam int REACH = 2;
   localparam int TAIL = REACH * COLS;
   localparam int LAG = `SFJ_LAT_LMAX + 1;
+  localparam int SUM_W = `SFJ_SUM_W;
+  localparam int ET_W = `SFJ_ET_W;
+  localparam int KEY_W = SUM_W + ET_W;
+  localparam int WINDOWS = `SFJ_GROUP_WINDOWS;
+  localparam int WIN_COLS = `SFJ_WIN_COLS;
+  localparam int WIN_FIRST = `SFJ_WIN_FIRST;
+  localparam int CORE_FIRST = `SFJ_CORE_FIRST;
+  localparam int CORE_LAST = `SFJ_CORE_LAST;
+  localparam logic [3:0] LAST_GROUP = 4'(`SFJ_GROUPS - 1);
+  localparam int SIDE = 2 * REACH + 1;
 
   // Delay gvalid, group and crossing number of the input tokens
   // A group entering in clock t leaves in t+3, so the output of clock t
@@ -42,6 +55,42 @@ module sfj_lmax_proof_chk (
   endfunction
 
   wire linked = follows(tag_line[LAG-1], tag_line[LAG]);
+
+  // Delay token valid, window sums, central ET and seeds
+  // Entry i holds the input of i+1 clocks ago, so at the output entries
+  // LAG, LAG-1 and LAG-2 hold the group above, the decided group and the
+  // group below.
+  logic [LAG:0] valid_line;
+  logic [LAG:0][SIZES*WINDOWS*SUM_W-1:0] sum_line;
+  logic [LAG:0][WINDOWS*ET_W-1:0] et_line;
+  logic [LAG:0][SIZES*WINDOWS-1:0] seed_line;
+
+  always_ff @(posedge clk) begin
+    valid_line[0] <= rst_n & s_tok[`SFJ_TOK_VALID];
+    sum_line[0]   <= s_sum;
+    et_line[0]    <= s_center_et;
+    seed_line[0]  <= s_seed;
+    for (int i = 1; i <= LAG; i++) begin
+      valid_line[i] <= rst_n & valid_line[i-1];
+      sum_line[i]   <= sum_line[i-1];
+      et_line[i]    <= et_line[i-1];
+      seed_line[i]  <= seed_line[i-1];
+    end
+  end
+
+  // Find whether the decided group sits in a whole crossing
+  // The order is checked when the groups beside it are the ones of its own
+  // crossing and the next token belongs to that crossing too, and the
+  // output must be empty when no group is decided. Rows outside rows 0 to
+  // 39 do not exist, so group 0 has no group above and group 9 none below.
+  wire [TAG_W-1:0] tag_now = tag_line[LAG-1];
+  wire decided = tag_now[TAG_W-1];
+  wire [3:0] group_now = tag_now[XNUM_W+:4];
+  wire has_above = group_now != 4'd0;
+  wire has_below = group_now != LAST_GROUP;
+  wire next_same = valid_line[LAG-2] && (tag_line[LAG-2][XNUM_W-1:0] == tag_now[XNUM_W-1:0]);
+  wire framed = decided && next_same && (!has_above || follows(tag_now, tag_line[LAG])) &&
+      (!has_below || follows(tag_line[LAG-2], tag_now));
 
   // Check each size
   for (genvar s = 0; s < SIZES; s++) begin : g_size
@@ -87,13 +136,57 @@ module sfj_lmax_proof_chk (
 
     a_proof_spaced_across :
     assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) linked |-> (crowded_across == '0));
+
+    // Apply the rule of the local maximum with plain key comparisons
+    logic [CORE-1:0] expected;
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      for (genvar col = CORE_FIRST; col <= CORE_LAST; col++) begin : g_col
+        localparam int POS = row * COLS + col - CORE_FIRST;
+        localparam int WIN = row * WIN_COLS + col - WIN_FIRST;
+        wire [KEY_W-1:0] centre = {
+          sum_line[LAG-1][(s*WINDOWS+WIN)*SUM_W+:SUM_W], et_line[LAG-1][WIN*ET_W+:ET_W]
+        };
+        wire [SIDE*SIDE-1:0] allowed;
+
+        for (genvar row_step = -REACH; row_step <= REACH; row_step++) begin : g_dr
+          for (genvar col_step = -REACH; col_step <= REACH; col_step++) begin : g_dc
+            localparam int BIT = (row_step + REACH) * SIDE + col_step + REACH;
+            localparam int NROW = row + row_step;
+            localparam int NWIN = ((NROW + ROWS) % ROWS) * WIN_COLS + col + col_step - WIN_FIRST;
+            localparam int LINE = NROW < 0 ? LAG : NROW >= ROWS ? LAG - 2 : LAG - 1;
+            wire [KEY_W-1:0] other = {
+              sum_line[LINE][(s*WINDOWS+NWIN)*SUM_W+:SUM_W], et_line[LINE][NWIN*ET_W+:ET_W]
+            };
+            wire other_seed = seed_line[LINE][s*WINDOWS+NWIN];
+            wire other_exists = NROW < 0 ? has_above : NROW >= ROWS ? has_below : 1'b1;
+
+            if ((row_step == 0) && (col_step == 0)) begin : g_centre
+              assign allowed[BIT] = seed_line[LAG-1][s*WINDOWS+WIN];
+            end else if ((row_step < 0) || ((row_step == 0) && (col_step < 0))) begin : g_earlier
+              assign allowed[BIT] = !other_exists || !other_seed || (centre > other);
+            end else begin : g_later
+              assign allowed[BIT] = !other_exists || !other_seed || (centre >= other);
+            end
+          end
+        end
+
+        assign expected[POS] = decided && (&allowed);
+      end
+    end
+
+    a_proof_order :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) (framed || !decided) |-> (cand == expected));
   end
 
 endmodule
 
 bind sfj_lmax sfj_lmax_proof_chk u_sfj_lmax_proof_chk (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .s_tok (s_tok),
-    .m_cand(m_cand)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .s_tok      (s_tok),
+    .s_sum      (s_sum),
+    .s_center_et(s_center_et),
+    .s_seed     (s_seed),
+    .m_cand     (m_cand)
 );
