@@ -667,8 +667,10 @@ SymbiYosys proves, at small sizes, the properties that simulation misses
 most easily in four units: that the compactor loses, duplicates and
 reorders no candidate, that the timing unit swaps, issues tokens and relocks
 exactly as :doc:`interface` states, that a lane receiver takes only a
-valid header and delivers zero for a zeroed lane, and that no two local
-maxima of one size lie within 2 rows and 2 columns of each other. Each
+valid header and delivers zero for a zeroed lane, that no two local
+maxima of one size lie within 2 rows and 2 columns of each other, and that
+a local maximum is found exactly where the rule of the specification puts
+it, with the right key winning every comparison. Each
 proof has a harness in ``dv/formal/<name>/<name>_fv.sv`` that instantiates
 the unit unchanged, constrains its inputs with assumptions and compares it
 with a model written from the specification, using immediate assertions.
@@ -693,6 +695,7 @@ Proof                    Unit                  Kind             Depth    Run tim
 ``sort_merge``           ``sfj_sort_merge``    k-induction      14       246 s
 ``lmax_spacing``         ``sfj_lmax``          k-induction      8        52-173 s
 ``lmax_spacing_reach``   ``sfj_lmax``          Cover            20       121-304 s
+``lmax_order``           ``sfj_lmax``          k-induction      7        55-97 s
 ======================== ===================== ================ ======== ===========
 
 The run times come from one run of ``dv/formal/run_formal.py`` with every
@@ -710,6 +713,16 @@ The solver and Yosys took 30 to 54 s and 66 to 98 s of processor time. In
 one run on the same machine with its memory used up, reading the design
 took 12 minutes, ``lmax_spacing`` took 784 s and the cover task did not
 finish within 900 s.
+
+The ``lmax_order`` rows and their test bugs were timed in one run of
+``make formal JOBS=3``, which passed all 20 proofs and 9 test bugs in
+1,028 s on 8 cores shared with other jobs. The slowest in that run were
+``ttc`` (468 s), ``sort_merge`` (384 s) and ``rx_lane`` (224 s). None of
+the three can be shortened without a weaker proof. ``ttc`` is PDR and has
+no depth to cut. The induction of ``sort_merge`` closes only at the last
+step that depth 14 allows, and the base case takes about 10 s of its time.
+``rx_lane`` is bounded, and its depth of 40 is what reaches the first
+crossings after a lock.
 
 ``sort_compact`` runs in seven tasks. Each leaves twelve candidate positions
 of one size free and holds the others at zero, because the solver closed no
@@ -822,8 +835,8 @@ short orbit. The other token fields are free. The k-induction closes at step
 Note that both decisions on a pair of positions read one comparison bit, so
 the spacing holds whatever that bit computes, and the proof shows nothing
 about which key wins. Run by hand on a copy whose comparison was replaced by
-an XOR of two key bits, it still passed. Which key wins is checked in
-simulation only, by ``unit_lmax``. Run by hand with the token assumptions
+an XOR of two key bits, it still passed. Which key wins is proved by
+``lmax_order`` below. Run by hand with the token assumptions
 taken out, the proof also passed, so the present RTL does not rely on the
 timing frame for its spacing.
 
@@ -833,6 +846,47 @@ of group j and the first row of group j+1 (step 6), and candidates in the
 same column of row 39 of one crossing and row 0 of the crossing that follows
 at once, which the restart at group 0 allows (step 17). This shows that the
 assumptions leave both boundaries open to the proof.
+
+``lmax_order`` proves which key wins. Through the ports of ``sfj_lmax``,
+with the token assumptions of ``lmax_spacing`` and free window sums of size
+0, central ETs, seeds and ``rst_n``, the harness keeps the inputs of the
+group above, the decided group and the group below and applies the rule of
+:doc:`interface` (Local maxima) with plain comparisons (``>``, ``>=``) on
+the whole key {W, central ET}. A core position of a decided group must be a
+candidate exactly when it passes the seed, its key is greater than that of
+every earlier seed-passing neighbour and at least equal to that of every
+later one. The rows above group 0 and below group 9 do not exist, which the
+harness takes from the group number, not from the unit's link. When no
+group is decided, the output must be empty. The check holds in every clock
+after the first reset.
+
+The unit compares the key in four parts of 7, 7, 7 and 6 bits, counted from
+the ET end, and passes the borrow up through equal parts. The proof holds
+every key bit at zero except the top bit of each part (ET bit 6 and sum bits
+3, 10 and 16), which the harness clears on the way into the unit. With one
+free bit, each part can be below, equal or above on its own, a tie can pass
+through all four parts, and a borrow read from the wrong bit of a part shows
+up. The full key (task ``full``) did not finish within 13 minutes over all
+four rows at depth 6, while other jobs loaded the 8 cores to about 50, nor
+within 7 minutes on row 0 alone at a load of about 7. Two free bits a part
+(the top two of each) did not finish within 10 minutes over all four rows
+at the higher load, nor within 7 minutes on row 0 alone at the lower one.
+Neither runs in ``make formal``. The other key bits are compared in
+simulation only, by the order twin. The four tasks ``row0`` to ``row3``
+each check the 16 positions of one row, so that Yosys drops the comparisons
+that the row does not read. The induction closes over 4 clocks, so the
+proof is unbounded. Depth 7 lets the base case reach the decisions of
+groups 0 and 1, which a test bug needs to end in a failure rather than an
+undecided induction.
+
+Only size 0 is observed. As in ``lmax_spacing``, the three sizes are
+instances of ``sfj_lmax_size`` with no parameter and every input of the
+observed instance is free, so the proof holds for the comparison and
+decision of each size. The input slices that ``sfj_lmax`` hands to sizes 1
+and 2 are checked by the twin only. The task ``reach`` covers a candidate
+beside a seed-passing earlier neighbour whose key is equal above one part
+and differs inside it, once for each part. It is not run by ``make
+formal``. Run on its own, it reached all four covers at step 5 in 331 s.
 
 Proofs that do not close
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -863,10 +917,16 @@ these differences:
 * the merge twin models the list of 12 from the raw 16-slot groups at the
   port, so it also covers the sorter in front of the merge, and like the
   proof it expects the list after the last odd group;
-* the local maxima twin checks all three sizes and holds off while
-  ``rst_n`` is low and in the clock after, where the proof checks every
+* the local maxima twins check all three sizes and hold off while
+  ``rst_n`` is low and in the clock after, where the proofs check every
   clock after the first reset. The spacing checks of ``sfj_lmax_chk.sv``
-  stay as they are and link groups by ``m_tok`` instead.
+  stay as they are and link groups by ``m_tok`` instead;
+* the order twin (``a_proof_order``) compares the full keys of every size
+  and takes no token assumption. It checks a decided group only when the
+  groups beside it are the groups before and after it in its own crossing
+  and the next token belongs to that crossing, as the timing frame
+  guarantees, and otherwise checks only that a slot without a decided group
+  holds no candidate.
 
 ``dv/formal/twin_bugs.tsv`` lists deliberate test bugs for the twins, each
 applied to a copy of the RTL with a test that must fail on the twin's
@@ -908,6 +968,12 @@ Bug                      Change in the copy                           Proof that
                          nothing in ``sfj_lmax_size``
 ``lmax_earlier_dropped`` An earlier neighbour in the same group       ``lmax_spacing``               83-368 s
                          imposes nothing in ``sfj_lmax_size``
+``lmax_tie_later``       Part 0 of the comparison in                  ``lmax_order``, row 1          64 s
+                         ``sfj_lmax_size`` lets the later key win a
+                         tie
+``lmax_top_reversed``    Part 3 of the comparison in                  ``lmax_order``, row 2          64 s
+                         ``sfj_lmax_size`` is reversed, so the lower
+                         sum wins there
 ======================== ============================================ ============================== ========
 
 Running the proofs
