@@ -60,7 +60,9 @@ replaces an earlier one from its header clock on. Clocks without a frame
 word carry zero. The trailer CRC is computed over words 0 to 10 before
 ``crcbad`` is applied. Clock c means that the design samples the inputs,
 and the testbench samples the outputs, at rising edge c. A generated file
-starts an APB transfer at least 2 clocks after the previous one completes.
+starts an APB transfer at least 2 clocks after the previous one completes,
+except ``register_read_edges``, which starts a transfer as early as the
+clock after the previous one completes.
 
 Expected file
 -------------
@@ -243,9 +245,14 @@ Scenario                Content
                         and above
 ``suspect_reach``       Bad CRCs at x-h-2, x+h+2, x-h-3 and x+h+3 for each size,
                         saturated towers in the halo alone
+``register_read_edges`` Register reads in the clock before, of and after a change
+                        of ``STATUS`` and ``CROSSING``, at the edges of the spy
+                        windows below, and right before and after ``SPY_CTRL`` and
+                        ``SPY_PLAY`` writes
 ======================= ==========================================================
 
-The ``review_*`` event files are also kept in ``dv/tests/cases``.
+The ``review_*`` and ``register_read_edges`` event files are also kept in
+``dv/tests/cases``.
 
 Corner cases
 ------------

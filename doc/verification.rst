@@ -257,6 +257,14 @@ Test                    Seed  Stimulus
 ``reset_config``        38    A configuration swapped in at the lock, then a reset in
                               traffic; frames after the relock use the reset configuration
                               and the shadow registers read their reset values
+``register_read_edges`` 43    Register reads with their setup phase in the clock before, of
+                              and after a change of ``STATUS`` (lock, swap, ``SWAP_REQ``,
+                              ``RESYNC``, relock) and ``CROSSING`` (crossing, orbit wrap,
+                              ``RESYNC``, relock), at both edges of the model's spy windows
+                              (``ARM``, ``STOP``, trigger, freeze, ``PLAY``, end of
+                              playback), ``SPY_TAG`` after each freeze and ``STOP``, and
+                              ``SPY_CTRL`` and ``SPY_PLAY`` right before and after a write;
+                              transfers back to back
 ``review_lone_tower``   21    A lone tower of 1023 at row 20, column 12
 ``review_eta_edge``     22    A tower of 200 at row 0 over pileup, seed threshold 20
 ``review_badcrc_reach`` 23    A bad CRC on lane 14 beside a jet at column 12
@@ -357,6 +365,26 @@ The model's own brute-force check of the maxima and lists also stops on
 the first three before the expected file is written, so those runs used a
 copy with that check turned off.
 
+``register_read_edges`` was run once in the four-state simulator against
+each of two copies of the model whose register reads take the value of
+another clock than the setup phase, deliberate test bugs. Both runs failed:
+
+========================================== ==========================================
+Deliberate test bug in the model copy      Reads that failed
+========================================== ==========================================
+Value of the clock after the setup phase   6 ``STATUS``, 10 ``CROSSING``
+Value of the clock before the setup phase  5 ``STATUS``, 11 ``CROSSING``, 1 ``SPY_CTRL``,
+                                           2 ``SPY_PLAY``, 3 ``SPY_STATUS``
+========================================== ==========================================
+
+The specification gives no clock for a change of ``SPY_STATUS`` or
+``SPY_TAG``, and the model leaves every nibble that may change inside its
+windows unchecked, so a read of these two registers one clock late or
+early fails only where it crosses a window edge. No spy read failed
+against the late copy. The three ``SPY_STATUS`` reads that failed against
+the early copy lie in the first clock of a command's window, which that
+copy predicts from the clock before the window.
+
 Each reset test was run once against a model with a deliberately wrong
 expectation (a cut frame one beat shorter or longer, a spy that stays
 playing or busy after reset, a cut transfer that still answers, an active
@@ -413,6 +441,8 @@ Reset during spy capture and playback                ``reset_spy``
 APB transfer cut by reset                            ``reset_apb``                         monitor reset checks
 Active configuration after reset                     ``reset_config``
 Register map, strobes, errors, counter clears        ``registers``, ``lane_errors``        ``PSLVERR``
+Read value taken in the setup clock of the read      ``register_read_edges``               model copies reading one clock late
+                                                                                           and early
 Output frame CRC and unused bits                     every test                            monitor format check
 Unknown values on outputs                            every test in the four-state          monitor X check
                                                      simulator
