@@ -365,9 +365,10 @@ The model's own brute-force check of the maxima and lists also stops on
 the first three before the expected file is written, so those runs used a
 copy with that check turned off.
 
-``register_read_edges`` was run once in the four-state simulator against
-each of two copies of the model whose register reads take the value of
-another clock than the setup phase, deliberate test bugs. Both runs failed:
+``register_read_edges`` was run once in each simulator against each of two
+copies of the model whose register reads take the value of another clock
+than the setup phase, deliberate test bugs. Every run failed, on the same
+reads in both simulators:
 
 ========================================== ==========================================
 Deliberate test bug in the model copy      Reads that failed
