@@ -138,7 +138,7 @@ Change                       Reference                           Window
 ============================ =================================== ===============
 Any ``SPY_CMD`` command      Completion of the write in clock t  t+1 to t+2
 Trigger seen in the state    Phase 0 of the trigger crossing, P  P to P+40
-Freeze after the last count  Phase 0 of the last crossing, P     P+56 to P+66
+Freeze after the last count  Phase 0 of the last crossing, P     P+58 to P+68
 Playback ends                Phase 0 of the last played, P       P+8 to P+24
 Slot taken by a crossing     Phase 0 of the crossing, P          P-1 to P+11
 Row or valid bit written     Nominal write clock w               w-3 to w+3
