@@ -1086,12 +1086,14 @@ Running coverage
 
    make coverage
 
-The build takes about 4 to 9 minutes and the runs about 5, depending on the
-load of the machine. The slowest run is ``counters_saturate``, which is
-787,572 clocks long. Because the counters make a run about three times
-slower, each time limit of the test list is multiplied by 3 in this build.
-You can rerun the tests and the report on the last build with
-``python3 scripts/coverage.py --reuse-build``.
+The target merges the data that the ``tb_top`` runs of the last
+``make test`` left in ``build/test``, which takes a few seconds. A run whose
+data is missing, or whose key no longer matches the sources, the build or
+its line of the test list, runs again first on the same build, so after a
+change of the RTL the target rebuilds ``tb_top`` and reruns every test. The
+slowest run is ``counters_saturate``, which is 787,572 clocks long and took
+840 s to 1,050 s in Verilator with the counters, depending on the load of
+the machine.
 
 All outputs are placed in ``build/cov``:
 
