@@ -20,7 +20,10 @@ check-tools:
 	done
 
 # Four-state simulator, as templates for scripts/run_tests.py
-export SIM4_CMD := $(POPPY) sim -f {filelist} --top {top} --seed {seed} {random_start}
+# One thread a run, so that each run is one of the runner's jobs. With its
+# default threads a run took three cores, and in CI the runs beside the
+# Verilator build of tb_top left that build a quarter of a core a process.
+export SIM4_CMD := $(POPPY) sim --threads 1 --build-threads 1 -f {filelist} --top {top} --seed {seed} {random_start}
 export SIM4_RANDOM_START := --two-state=random:{seed} --two-state-module {module}
 export SIM4_ELAB_CMD := $(POPPY) elab -f {filelist} --top {top}
 
