@@ -45,7 +45,9 @@ import time
 
 SIMULATORS = ("verilator", "fourstate")
 DEFAULT_TIMEOUT = 900
-BUILD_TIMEOUT = 1800
+# The coverage build of tb_top took 1,711 s in CI beside the other lanes,
+# too close to a limit of 1,800 s. A build past this limit still fails.
+BUILD_TIMEOUT = 3600
 
 # Lines that fail a run whatever the exit code
 ERROR_LINE = re.compile(r"(^|\]\s*)\s*%?(Error|ERROR|Fatal|FATAL)\b|Assertion failed|TEST FAILED")
