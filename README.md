@@ -49,7 +49,7 @@ The interface, every register and the bit-exact arithmetic are specified in
 | Calibrated ET against double precision | 100% of 215,232 jets within 1 LSB, largest difference 0.524 LSB | 99.9% within 1 LSB, all within 2 LSB | `make accuracy` after `make test` |
 | Whole instance at 480 MHz, slow ASAP7 corner | worst slack -10.4 ps, 1 failing endpoint, from `s_apb_paddr[6]` to the write enable register of `sfj_csr` (missed); 711,498 cells; two runs on the same RTL agree; the layout estimate of synthesis meets the clock with 15 ps to spare | no negative slack | `make synth` |
 | Synthesized netlist from X | `basic` passes, 18 frames and 3 responses match, every control output known on all 298 clocks after reset | one top-level test passes, control outputs known after reset | `make gatesim` after `make synth` |
-| Line and branch coverage of the RTL, cover points | 380 of 382 lines, 358 of 358 branches, 166 of 166 cover points (126 of them in the datapath checkers), measured before the datapath checkers grew to 134 points and not yet run again | 90%, every cover point hit | `make coverage` |
+| Line and branch coverage of the RTL, cover points | 382 of 384 lines, 356 of 356 branches, 174 of 174 cover points (134 of them in the datapath checkers) | 90%, every cover point hit | `make coverage` |
 | Layout of every unit, slow and fast corner | all 13 units pass: every net routed, no router DRC or antenna violation, no negative setup or hold slack, routed netlist proved equal to its RTL (table below) | every net routed, no violation, no negative slack, equivalent | `make pnr PNR_UNITS=...` |
 
 The layout runs each took one unit on 2 threads of a shared machine
@@ -128,14 +128,14 @@ test when you ask for both.
   unit by unit from one config (`syn/config.mk`) and one SDC
   (`syn/constraints.sdc`), because the instance is far past 40,000 cells.
 
-In a fresh clone on 8 cores, `.ci/run` passed all six targets in 2,916 s,
-over the half-hour aim: 93 test runs, 29 mutants killed and one waived
-(m027, with its reason in the table), 23 proofs and deliberate test bugs.
-Synthesis and layout runs shared the machine for most of that time, at a
-load of 20 to 50. The longest lane was `make test` (2,915 s), whose
-longest run, `counters_saturate` in Verilator, took 1,198 s. `make
-coverage` failed in that run on the sixth cover line of the testbench and
-passed after the fix, on the same test data.
+In a fresh clone on 8 cores, `.ci/run` passed all six targets in 2,439 s,
+over the half-hour aim: 95 test runs, 29 mutants killed and one waived
+(m027, with its reason in the table), 20 proofs and 9 deliberate test bugs.
+The longest lane was `make test` (2,436 s). In it the Verilator build of
+`tb_top` with coverage counters took 1,711 s beside the other lanes, which
+run at a lower priority, and the longest run, `counters_saturate` in
+Verilator, took 724 s. The test runner stops a Verilator build after an
+hour and a run at the limit of its line in the test list.
 
 Which tool runs each step, with versions and commands, is in
 [tools/README.rst](tools/README.rst). The project needs Python 3 with NumPy
