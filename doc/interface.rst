@@ -340,10 +340,11 @@ crossing 0 and every later one use the new copy in every stage, and no
 crossing ever mixes the two copies.
 
 A ``SWAP_REQ`` write that completes in clock M-1 or earlier is pending at
-a marker in clock M. Let M be the clock of the swapping marker. ``STATUS.SWAP_BUSY`` is high for 48
-clocks, from M+2 to M+49. A shadow write whose setup phase falls in that
-window ends with PSLVERR and has no effect. A shadow write whose setup
-phase is in M+1 or earlier joins the swap. The pending bit clears at M+2.
+a marker in clock M. Let M be the clock of the swapping marker.
+``STATUS.SWAP_BUSY`` is high for 48 clocks, from M+2 to M+49. A shadow
+write whose decision clock falls in that window, so that it completes in
+M+3 to M+50, ends with PSLVERR and has no effect. A shadow write that
+completes in M+2 or earlier joins the swap. The pending bit clears at M+2.
 Software sets all instances' requests first and then raises their common
 ``swap_enable``, away from a marker, so that every instance swaps at the
 same marker.
@@ -354,24 +355,34 @@ Registers
 Every register is 32 bits wide. Reads of unused bits return zero. A write
 updates only the bytes whose strobe is set.
 
-A register read has one wait state: ``s_apb_pready`` is low in the first
-clock of the access phase and high, with ``s_apb_prdata`` and
-``s_apb_pslverr``, in the second. A register write completes in the first
-clock of its access phase. An accepted spy memory access has exactly two
-wait states, reads and writes alike, because a write reads the 64-bit
-memory row, merges the strobed bytes and writes it back. Every other
-access, including one that ends with PSLVERR, has the wait states of a
-register access in its direction.
+Every access has at least one wait state. The block copies the address,
+the direction, the write data and the strobes in the setup clock, and
+decides in the first clock of the access phase, from those copies, whether
+the access hits the map, whether it is refused and what a write does. That
+clock is the access's decision clock. A register access then completes in
+the second clock of its access phase: ``s_apb_pready`` is low in the
+decision clock and high, with ``s_apb_prdata`` and ``s_apb_pslverr``, in
+the next. An accepted spy memory access has exactly three wait states,
+reads and writes alike, because the memory is started from the decision
+clock and a write reads the 64-bit memory row, merges the strobed bytes and
+writes it back. Every other access, including one that ends with PSLVERR,
+has one wait state.
 
 =========================================== ===========
 Access                                      Wait states
 =========================================== ===========
-Read of a register or an unmapped address   1
-Write of a register or an unmapped address  0
-Accepted spy memory read or write           2
-Refused spy memory read                     1
-Refused spy memory write                    0
+Read or write of a register                 1
+Read or write of an unmapped address        1
+Accepted spy memory read or write           3
+Refused spy memory read or write            1
 =========================================== ===========
+
+A write takes effect in the clock in which it completes, so the register
+holds the new value from the next clock on. Every rule below that counts
+clocks from a write counts them from the clock in which it completes. A
+refusal that depends on the state of the block (``STATUS.SWAP_BUSY``, the
+spy state) uses the state in the decision clock, the clock before
+completion.
 
 An access ends with PSLVERR and has no effect, and a read returns zero, in
 these cases:
@@ -388,7 +399,7 @@ Control and status
 =========== ================= ====== ============ ===========================================
 Offset      Name              Access Reset        Fields
 =========== ================= ====== ============ ===========================================
-``0x0000``  ``ID``            RO     0x53464A01   Block identifier
+``0x0000``  ``ID``            RO     0x53464A01   31:8 ``SFJ`` in ASCII, 7:0 revision
 ``0x0004``  ``CTRL``          WO     0            0 SWAP_REQ, 1 RESYNC, 2 LAT_CLEAR,
                                                   3 CNT_CLEAR; write 1 to act, reads 0
 ``0x0008``  ``STATUS``        RO     0            0 LOCKED, 1 RESYNCING, 2 SWAP_PENDING,
@@ -400,6 +411,9 @@ Offset      Name              Access Reset        Fields
                                                   31 valid
 ``0x001C``  ``MARKER_ERRORS`` RO     0            15:0 misplaced orbit markers, saturating
 =========== ================= ====== ============ ===========================================
+
+``ID`` holds the letters ``SFJ`` in ASCII in bits 31:8 and the revision of
+the register map and output frame in bits 7:0. Revision 1 is release 1.0.
 
 A register read returns the value of the clock of its setup phase. This
 holds for status, counters and ``LATENCY`` alike: the word is sampled in

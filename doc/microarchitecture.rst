@@ -102,24 +102,42 @@ P+8+k, and the receivers take it in place of every deskewed lane word.
 APB timing
 ----------
 
-The setup phase decides whether a transfer is a write, a register read or
-a spy memory access, decides ``s_apb_pslverr``, and stores the address,
-data and strobes. The address of the shadow registers is also decoded in
-that clock into one stored select per register word, so that the access
-clock only ANDs a select with the write strobe. A write is answered in the
-first access clock and applied at its end. A register read waits one
-clock: in the first access clock the read word is selected from the stored
-address and registered, and in the second it leaves from that register
-with ``s_apb_pready``. The values it selects are those of the setup clock,
-because status is copied into registers in that clock and the counters see
-their events and clears one clock late. The spy registers also decode
-their address in the setup clock into one stored select per word, and copy
-the ring status, slot tags and valid bits in every clock. Their word is
-then picked from these registers and from ``SPY_CTRL`` and ``SPY_PLAY``,
-which change only in the access phase of a write, so the APB address
-reaches the spy part of the read word only through the select registers. Spy
-memory accesses start from the setup phase and return their word from the
-same register after their two wait states.
+In the setup clock the register block copies the address, the direction,
+the write data and the strobes into registers and sets a decision flag for
+the next clock. The APB inputs reach nothing else, apart from the phase
+logic of ``s_apb_psel`` and ``s_apb_penable``, so every decode starts from
+a flip-flop and not from the input delay of the pins. APB holds the inputs
+through the access phase, so the copies stay equal to the bus until the
+transfer completes.
+
+The first clock of the access phase is the decision clock. In it the
+block decodes the copies into the hit, the refusal and the write enable,
+selects the read word, and registers them with ``s_apb_pready`` and
+``s_apb_pslverr`` for the next clock. The clocks of an access are these:
+
+================  =========================================  ==========================================
+Clock             Register access                            Accepted spy memory access
+================  =========================================  ==========================================
+Setup             Copy the transfer                          Copy the transfer
+Decision          Decode, select the read word               Decode, start the memory
+Decision + 1      Complete, apply a write at the clock end   The macros read the row
+Decision + 2                                                 Pick the word, merge a write into the row
+Decision + 3                                                 Complete, write the merged row back
+================  =========================================  ==========================================
+
+A register read selects its word from the decode of the address copy.
+The values are those of the setup clock, because the block copies status
+into registers in every clock and the counters see their events and clears
+one clock late. The spy registers copy the ring status, slot tags and valid
+bits in every clock in the same way, and ``SPY_CTRL`` and ``SPY_PLAY``
+change only when a write completes. Every block decodes the full address
+and returns zero for a word it does not map, so a refused read is zero
+without a gate, and the refusal decode stays out of the read data path.
+
+The shadow registers, ``SPY_CTRL``, ``SPY_PLAY`` and the spy commands
+register their write selects from the decode of the decision clock. The
+write enables of the completion clock then start from flip-flops, which
+keeps the command decode out of the path to the spy capture enables.
 
 ``s_apb_pready`` is the AND of its register and ``rst_n``, so that no
 transfer completes while the block is in reset. It is the only output with

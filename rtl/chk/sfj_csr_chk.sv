@@ -11,12 +11,18 @@ module sfj_csr_chk #(
     input logic                        s_apb_penable,
     input logic                        s_apb_pwrite,
     input logic [ `SFJ_APB_ADDR_W-1:2] s_apb_paddr,
+    input logic [                31:0] s_apb_pwdata,
+    input logic [                 3:0] s_apb_pstrb,
     input logic                        s_apb_pready,
     input logic                        s_apb_pslverr,
     input logic [                31:0] s_apb_prdata,
     input logic [                31:0] prdata_reg,
     input logic [                31:0] read_data,
     input logic                        write_apply,
+    input logic [ `SFJ_APB_ADDR_W-1:2] copy_addr,
+    input logic                        copy_write,
+    input logic [                31:0] copy_wdata,
+    input logic [                 3:0] copy_wstrb,
     input logic                        m_swap_req,
     input logic                        m_resync,
     input logic                        m_lat_clear,
@@ -76,7 +82,7 @@ module sfj_csr_chk #(
 
   a_wait_states :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-                   s_apb_psel && s_apb_penable && !s_apb_pready |-> ##[1:4] s_apb_pready);
+                   s_apb_psel && s_apb_penable && !s_apb_pready |-> ##[1:3] s_apb_pready);
 
   a_ready_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_apb_pready);
@@ -89,17 +95,15 @@ module sfj_csr_chk #(
   wire spy_word = in_spy_word || out_spy_word;
   wire setup = s_apb_psel && !s_apb_penable;
 
-  a_read_waits_first_access :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-                   setup && !s_apb_pwrite |=> !s_apb_pready);
+  a_no_ready_in_setup :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) setup |-> !s_apb_pready);
 
-  a_register_read_one_wait :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-                   setup && !s_apb_pwrite && !spy_word |=> !s_apb_pready ##1 s_apb_pready);
+  a_wait_in_decision :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) setup |=> !s_apb_pready);
 
-  a_register_write_no_wait :
+  a_register_one_wait :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-                   setup && s_apb_pwrite && !spy_word |=> s_apb_pready);
+                   setup && !spy_word |=> !s_apb_pready ##1 s_apb_pready);
 
   // Count the wait states of the transfer in progress
   logic [2:0] waits;
@@ -115,17 +119,36 @@ module sfj_csr_chk #(
     end
   end
 
-  a_accepted_spy_word_two_waits :
+  a_accepted_spy_word_three_waits :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-                   s_apb_pready && access_spy_word && !s_apb_pslverr |-> waits == 3'd2);
+                   s_apb_pready && access_spy_word && !s_apb_pslverr |-> waits == 3'd3);
 
-  a_refused_spy_word_waits :
+  a_refused_spy_word_one_wait :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-                   s_apb_pready && access_spy_word && s_apb_pslverr |-> waits == (access_write ? 3'd0 : 3'd1));
+                   s_apb_pready && access_spy_word && s_apb_pslverr |-> waits == 3'd1);
+
+  // Copies of the setup clock and the write they decide
+  a_copies_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+                   s_apb_psel && s_apb_penable |->
+                   copy_addr == s_apb_paddr && copy_write == s_apb_pwrite &&
+                   (!s_apb_pwrite || (copy_wdata == s_apb_pwdata && copy_wstrb == s_apb_pstrb)));
+
+  a_write_applied_on_completion :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+                   write_apply |-> s_apb_pwrite && !s_apb_pslverr);
+
+  a_accepted_write_applied :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+                   s_apb_pready && s_apb_pwrite && !s_apb_pslverr && !access_spy_word |-> write_apply);
 
   // Read data leaves from a register
   a_prdata_from_register :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) s_apb_prdata === prdata_reg);
+
+  a_refused_read_zero :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+                   s_apb_pready && !access_write && s_apb_pslverr |-> s_apb_prdata == 32'd0);
 
   a_register_read_word_held :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
@@ -210,12 +233,18 @@ bind sfj_csr sfj_csr_chk u_sfj_csr_chk (
     .s_apb_penable (s_apb_penable),
     .s_apb_pwrite  (s_apb_pwrite),
     .s_apb_paddr   (s_apb_paddr[`SFJ_APB_ADDR_W-1:2]),
+    .s_apb_pwdata  (s_apb_pwdata),
+    .s_apb_pstrb   (s_apb_pstrb),
     .s_apb_pready  (s_apb_pready),
     .s_apb_pslverr (s_apb_pslverr),
     .s_apb_prdata  (s_apb_prdata),
     .prdata_reg    (prdata_reg),
     .read_data     (read_data),
     .write_apply   (write_apply),
+    .copy_addr     (access_addr_reg),
+    .copy_write    (access_write_reg),
+    .copy_wdata    (wdata_reg),
+    .copy_wstrb    (wstrb_reg),
     .m_swap_req    (m_swap_req),
     .m_resync      (m_resync),
     .m_lat_clear   (m_lat_clear),

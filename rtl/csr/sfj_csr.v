@@ -85,9 +85,9 @@ module sfj_csr (
   reg [31:0] prdata_reg;
   reg pslverr_reg;
   reg write_ok_reg;
-  reg read_wait_reg;
-  reg read_error_reg;
+  reg decision_reg;
   reg [WORD_ADDR_W-1:0] access_addr_reg;
+  reg access_write_reg;
   reg [31:0] wdata_reg;
   reg [3:0] wstrb_reg;
   reg [XNUM_W-1:0] orbit_len_reg;
@@ -127,8 +127,32 @@ module sfj_csr (
   wire [31:0] spy_mem_rdata;
   wire [31:0] read_data;
 
-  wire [WORD_ADDR_W-1:0] word_addr = s_apb_paddr[ADDR_W-1:2];
   wire setup = s_apb_psel & ~s_apb_penable;
+
+  // Copy the transfer in the setup clock
+  // The APB inputs arrive late in the clock, so they reach nothing but
+  // these copies and the decision flag. APB holds them through the access
+  // phase, so the copies equal the bus until the transfer completes.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      decision_reg     <= 1'b0;
+      access_addr_reg  <= {WORD_ADDR_W{1'b0}};
+      access_write_reg <= 1'b0;
+    end else begin
+      decision_reg <= setup;
+      if (setup) begin
+        access_addr_reg  <= s_apb_paddr[ADDR_W-1:2];
+        access_write_reg <= s_apb_pwrite;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (setup) begin
+      wdata_reg <= s_apb_pwdata;
+      wstrb_reg <= s_apb_pstrb;
+    end
+  end
 
   // Expand byte strobes to bit masks
   function automatic [31:0] strobe_mask;
@@ -138,18 +162,12 @@ module sfj_csr (
     end
   endfunction
 
-  wire [XNUM_W-1:0] setup_mask = {{(XNUM_W - 8) {s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}};
   wire [31:0] write_mask = strobe_mask(wstrb_reg);
 
-  // Apply an accepted write in its access phase
-  // write_ok_reg is set only beside pready_reg, and APB holds address, data
-  // and strobes from the setup phase on, so the write uses the copies taken
-  // in the setup phase and no input of the access phase.
+  // Apply an accepted write in the clock it completes
   wire write_apply = write_ok_reg;
 
   // Merge ORBIT_LEN bytes
-  wire [XNUM_W-1:0] orbit_len_check = (orbit_len_reg & ~setup_mask) |
-                                      (s_apb_pwdata[XNUM_W-1:0] & setup_mask);
   wire [XNUM_W-1:0] orbit_len_merged = (orbit_len_reg & ~write_mask[XNUM_W-1:0]) |
                                        (wdata_reg[XNUM_W-1:0] & write_mask[XNUM_W-1:0]);
 
@@ -157,27 +175,27 @@ module sfj_csr (
   always @* begin
     ctrl_hit    = 1'b1;
     ctrl_refuse = 1'b0;
-    case (word_addr)
+    case (access_addr_reg)
       ADDR_ID: begin
-        ctrl_refuse = s_apb_pwrite;
+        ctrl_refuse = access_write_reg;
       end
       ADDR_CTRL: begin
         ctrl_refuse = 1'b0;
       end
       ADDR_STATUS: begin
-        ctrl_refuse = s_apb_pwrite;
+        ctrl_refuse = access_write_reg;
       end
       ADDR_ORBIT_LEN: begin
-        ctrl_refuse = s_apb_pwrite & (orbit_len_check == {XNUM_W{1'b0}});
+        ctrl_refuse = access_write_reg & (orbit_len_merged == {XNUM_W{1'b0}});
       end
       ADDR_CROSSING: begin
-        ctrl_refuse = s_apb_pwrite;
+        ctrl_refuse = access_write_reg;
       end
       ADDR_ORBIT_COUNT: begin
-        ctrl_refuse = s_apb_pwrite;
+        ctrl_refuse = access_write_reg;
       end
       ADDR_LATENCY: begin
-        ctrl_refuse = s_apb_pwrite;
+        ctrl_refuse = access_write_reg;
       end
       default: begin
         ctrl_hit = 1'b0;
@@ -190,32 +208,29 @@ module sfj_csr (
   wire refuse = ctrl_refuse | cfg_refuse | cnt_refuse | spy_refuse;
   wire error = ~hit | refuse;
 
-  // Start a spy memory access
+  // Start a spy memory access in the decision clock
   // Spy memory addresses belong to no other block, so their hit and
   // refusal come from the spy alone.
-  wire mem_start = setup & spy_mem & ~spy_busy;
+  wire mem_start = decision_reg & spy_mem & ~spy_busy;
 
-  // Answer writes at once, reads a clock later, memories when their data is back
-  // A read waits one clock, so that its word is selected from the stored
-  // address in the first access clock and leaves from prdata_reg.
-  wire read_start = setup & ~s_apb_pwrite & ~mem_start;
+  // Answer a decided access in the next clock, a memory when its data is back
+  wire respond = decision_reg & ~mem_start;
 
   always @* begin
     pready_next   = 1'b0;
     pslverr_next  = 1'b0;
     prdata_next   = 32'd0;
     write_ok_next = 1'b0;
-    if (setup && s_apb_pwrite && !mem_start) begin
+    if (respond) begin
       pready_next   = 1'b1;
       pslverr_next  = error;
-      write_ok_next = ~error;
-    end else if (read_wait_reg) begin
-      pready_next  = 1'b1;
-      pslverr_next = read_error_reg;
-      prdata_next  = read_data;
+      write_ok_next = access_write_reg & ~error;
+      if (!access_write_reg) begin
+        prdata_next = read_data;
+      end
     end else if (spy_mem_done) begin
       pready_next = 1'b1;
-      if (!s_apb_pwrite) begin
+      if (!access_write_reg) begin
         prdata_next = spy_mem_rdata;
       end
     end
@@ -223,28 +238,16 @@ module sfj_csr (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pready_reg      <= 1'b0;
-      pslverr_reg     <= 1'b0;
-      prdata_reg      <= 32'd0;
-      write_ok_reg    <= 1'b0;
-      read_wait_reg   <= 1'b0;
-      read_error_reg  <= 1'b0;
-      access_addr_reg <= {WORD_ADDR_W{1'b0}};
+      pready_reg   <= 1'b0;
+      pslverr_reg  <= 1'b0;
+      prdata_reg   <= 32'd0;
+      write_ok_reg <= 1'b0;
     end else begin
-      pready_reg      <= pready_next;
-      pslverr_reg     <= pslverr_next;
-      prdata_reg      <= prdata_next;
-      write_ok_reg    <= write_ok_next;
-      read_wait_reg   <= read_start;
-      read_error_reg  <= read_start & error;
-      access_addr_reg <= word_addr;
+      pready_reg   <= pready_next;
+      pslverr_reg  <= pslverr_next;
+      prdata_reg   <= prdata_next;
+      write_ok_reg <= write_ok_next;
     end
-  end
-
-  // Take write data in the setup phase
-  always @(posedge clk) begin
-    wdata_reg <= s_apb_pwdata;
-    wstrb_reg <= s_apb_pstrb;
   end
 
   // Hold the TTC status of the setup phase
@@ -257,7 +260,7 @@ module sfj_csr (
     latency_valid_reg <= s_lat_valid;
   end
 
-  // Read the control block in the access phase
+  // Read the control block in the decision clock
   reg [31:0] ctrl_rdata;
   always @* begin
     case (access_addr_reg)
@@ -271,11 +274,13 @@ module sfj_csr (
     endcase
   end
 
-  // Select the read word in the first access clock
+  // Select the read word in the decision clock
   // The values are those of the setup clock, because status is copied in
-  // that clock and the counters run a clock late. A refused read is zeroed
-  // here, so no block has to return zero for it.
-  assign read_data = {32{~read_error_reg}} & (ctrl_rdata | cfg_rdata | cnt_rdata | spy_rdata);
+  // that clock and the counters run a clock late. Every block decodes the
+  // full address and returns zero for a word it does not map, and a refused
+  // spy memory read selects no register, so a refused read is zero without
+  // a gate. The refusal decode stays out of the read path that way.
+  assign read_data = ctrl_rdata | cfg_rdata | cnt_rdata | spy_rdata;
 
   // Write ORBIT_LEN
   always @(posedge clk) begin
@@ -306,8 +311,8 @@ module sfj_csr (
   sfj_csr_cfg u_cfg (
       .clk          (clk),
       .rst_n        (rst_n),
-      .s_word_addr  (word_addr),
-      .s_write      (s_apb_pwrite),
+      .s_word_addr  (access_addr_reg),
+      .s_write      (access_write_reg),
       .s_write_apply(write_apply),
       .s_wdata      (wdata_reg),
       .s_wmask      (write_mask),
@@ -328,8 +333,8 @@ module sfj_csr (
   sfj_csr_cnt u_cnt (
       .clk           (clk),
       .rst_n         (rst_n),
-      .s_word_addr   (word_addr),
-      .s_write       (s_apb_pwrite),
+      .s_word_addr   (access_addr_reg),
+      .s_write       (access_write_reg),
       .s_access_addr (access_addr_reg),
       .s_clear       (cnt_clear_reg),
       .s_marker_error(s_marker_error),
@@ -345,10 +350,10 @@ module sfj_csr (
   sfj_csr_spy u_spy (
       .clk            (clk),
       .rst_n          (rst_n),
-      .s_word_addr    (word_addr),
-      .s_write        (s_apb_pwrite),
+      .s_word_addr    (access_addr_reg),
+      .s_write        (access_write_reg),
       .s_write_apply  (write_apply),
-      .s_setup_command(s_apb_pwdata[2:0] & setup_mask[2:0]),
+      .s_setup_command(wdata_reg[2:0] & write_mask[2:0]),
       .s_wdata        (wdata_reg),
       .s_wmask        (write_mask),
       .s_mem_start    (mem_start),

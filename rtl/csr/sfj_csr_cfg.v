@@ -79,7 +79,7 @@ module sfj_csr_cfg (
   wire [7:0] coef_index = s_word_addr[7:0];
   wire coef_hit = (s_word_addr[WORD_ADDR_W-1:8] == PAGE_COEF) & (coef_index < COEF_END);
 
-  // Decide the hit in the setup phase
+  // Decide the hit in the decision clock
   integer index;
   always @* begin
     m_hit = edge_hit | mask_hit | coef_hit | (s_word_addr == ADDR_NOISE) |
@@ -96,14 +96,14 @@ module sfj_csr_cfg (
   // Refuse shadow writes while a swap is busy
   assign m_refuse = m_hit & s_write & s_swap_busy;
 
-  // Decode the setup address, one select per register word
-  wire setup_edge = (s_word_addr[WORD_ADDR_W-1:6] == PAGE_EDGE) & ~s_word_addr[5];
-  wire setup_mask = s_word_addr[WORD_ADDR_W-1:6] == PAGE_MASK;
-  wire setup_coef = s_word_addr[WORD_ADDR_W-1:8] == PAGE_COEF;
+  // Decode the access address, one select per register word
+  wire edge_page = (s_word_addr[WORD_ADDR_W-1:6] == PAGE_EDGE) & ~s_word_addr[5];
+  wire mask_page = s_word_addr[WORD_ADDR_W-1:6] == PAGE_MASK;
+  wire coef_page = s_word_addr[WORD_ADDR_W-1:8] == PAGE_COEF;
 
   // Split the word index into one-hot nibbles
   // Every select is an AND of a page and two nibble lines, which keeps the
-  // load on the address inputs small in the setup clock.
+  // load on the address small.
   reg [15:0] index_low;
   reg [15:0] index_high;
   always @* begin
@@ -135,22 +135,22 @@ module sfj_csr_cfg (
     end
     for (size = 0; size < SIZES; size = size + 1) begin
       for (number = 0; number < EDGES_PER_SIZE; number = number + 1) begin
-        edge_sel_next[EDGES_PER_SIZE*size+number] = setup_edge &
+        edge_sel_next[EDGES_PER_SIZE*size+number] = edge_page &
                                                     (s_word_addr[4:0] == {size[1:0], number[2:0]});
       end
     end
     for (index = 0; index < MASK_WORDS; index = index + 1) begin
-      mask_sel_next[index] = setup_mask & (s_word_addr[5:4] == index[5:4]) & index_low[index%16];
+      mask_sel_next[index] = mask_page & (s_word_addr[5:4] == index[5:4]) & index_low[index%16];
     end
     for (index = 0; index < COEFS; index = index + 1) begin
-      coef_sel_next[index] = setup_coef & index_high[index/16] & index_low[index%16];
+      coef_sel_next[index] = coef_page & index_high[index/16] & index_low[index%16];
     end
   end
 
-  // Hold the selects for the access phase
-  // They are taken every clock, as the stored address is, so in the access
-  // clock they name the word of the setup clock and the wide write enables
-  // start from flip-flops.
+  // Hold the selects for the write
+  // The address is held through the access, so in the clock in which a
+  // write completes they name its word, and the wide write enables start
+  // from flip-flops.
   reg noise_sel_reg;
   reg cap_sel_reg;
   reg [SIZES-1:0] seed_sel_reg;
@@ -181,30 +181,30 @@ module sfj_csr_cfg (
     end
   end
 
-  // Read the addressed register
+  // Read the addressed register in the decision clock
   // The selects are exclusive, so the words are ORed rather than prioritized.
   always @* begin
-    m_rdata = ({32{noise_sel_reg}} & {{(32 - ET_W) {1'b0}}, noise_reg}) |
-              ({32{cap_sel_reg}} & {{(32 - ET_W) {1'b0}}, cap_reg});
+    m_rdata = ({32{noise_sel_next}} & {{(32 - ET_W) {1'b0}}, noise_reg}) |
+              ({32{cap_sel_next}} & {{(32 - ET_W) {1'b0}}, cap_reg});
     for (index = 0; index < SIZES; index = index + 1) begin
-      m_rdata = m_rdata | ({32{seed_sel_reg[index]}} & {{(32 - ET_W) {1'b0}}, seed_reg[ET_W*index+:ET_W]});
+      m_rdata = m_rdata | ({32{seed_sel_next[index]}} & {{(32 - ET_W) {1'b0}}, seed_reg[ET_W*index+:ET_W]});
       m_rdata = m_rdata |
-                ({32{sum_thr_sel_reg[index]}} & {{(32 - THR_W) {1'b0}}, sum_thr_reg[THR_W*index+:THR_W]});
+                ({32{sum_thr_sel_next[index]}} & {{(32 - THR_W) {1'b0}}, sum_thr_reg[THR_W*index+:THR_W]});
     end
     for (index = 0; index < CNT_THRS; index = index + 1) begin
       m_rdata = m_rdata |
-                ({32{cnt_thr_sel_reg[index]}} & {{(32 - THR_W) {1'b0}}, cnt_thr_reg[THR_W*index+:THR_W]});
+                ({32{cnt_thr_sel_next[index]}} & {{(32 - THR_W) {1'b0}}, cnt_thr_reg[THR_W*index+:THR_W]});
     end
     for (index = 0; index < EDGES; index = index + 1) begin
       m_rdata = m_rdata |
-                ({32{edge_sel_reg[index]}} & {{(32 - EDGE_W) {1'b0}}, edge_reg[EDGE_W*index+:EDGE_W]});
+                ({32{edge_sel_next[index]}} & {{(32 - EDGE_W) {1'b0}}, edge_reg[EDGE_W*index+:EDGE_W]});
     end
     for (index = 0; index < MASK_WORDS; index = index + 1) begin
-      m_rdata = m_rdata | ({32{mask_sel_reg[index]}} & mask_reg[32*index+:32]);
+      m_rdata = m_rdata | ({32{mask_sel_next[index]}} & mask_reg[32*index+:32]);
     end
     for (index = 0; index < COEFS; index = index + 1) begin
       m_rdata = m_rdata |
-                ({32{coef_sel_reg[index]}} & {{(32 - COEF_W) {1'b0}}, coef_reg[COEF_W*index+:COEF_W]});
+                ({32{coef_sel_next[index]}} & {{(32 - COEF_W) {1'b0}}, coef_reg[COEF_W*index+:COEF_W]});
     end
   end
 

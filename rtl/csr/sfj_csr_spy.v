@@ -195,14 +195,10 @@ module sfj_csr_spy (
     end
   end
 
-  // Decode the read selects and copy status and tags in every clock
-  // Status and tags can change in the wait state, so a read takes them from
-  // these copies of its setup clock. CTRL and PLAY change only in the access
-  // phase of a write and need no copy.
-  reg ctrl_read_reg;
-  reg status_read_reg;
-  reg play_read_reg;
-  reg [SLOTS-1:0] tag_read_reg;
+  // Copy status and tags in every clock
+  // Status and tags can change before the decision clock, so a read takes
+  // them from these copies of its setup clock. CTRL and PLAY change only
+  // when a write completes and need no copy.
   reg [XNUM_W-1:0] trig_found_copy_reg;
   reg [3:0] valid_count_copy_reg;
   reg [SLOT_W-1:0] trig_slot_copy_reg;
@@ -213,12 +209,6 @@ module sfj_csr_spy (
   reg [SLOTS-1:0] out_valid_copy_reg;
 
   always @(posedge clk) begin
-    ctrl_read_reg   <= reg_sel & (reg_index == REG_CTRL);
-    status_read_reg <= reg_sel & (reg_index == REG_STATUS);
-    play_read_reg   <= reg_sel & (reg_index == REG_PLAY);
-    for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
-      tag_read_reg[slot_index] <= reg_sel & (reg_index == REG_TAG + slot_index[3:0]);
-    end
     trig_found_copy_reg  <= trig_found_reg;
     valid_count_copy_reg <= valid_count;
     trig_slot_copy_reg   <= trig_slot_reg;
@@ -229,7 +219,18 @@ module sfj_csr_spy (
     out_valid_copy_reg   <= out_valid_reg;
   end
 
-  // Select the read word in the wait state
+  // Decode the read selects in the decision clock
+  wire ctrl_select = reg_sel & (reg_index == REG_CTRL);
+  wire status_select = reg_sel & (reg_index == REG_STATUS);
+  wire play_select = reg_sel & (reg_index == REG_PLAY);
+  reg [SLOTS-1:0] tag_select;
+  always @* begin
+    for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
+      tag_select[slot_index] = reg_sel & (reg_index == REG_TAG + slot_index[3:0]);
+    end
+  end
+
+  // Select the read word
   wire [31:0] status_word = {
     4'd0,
     trig_found_copy_reg,
@@ -245,8 +246,8 @@ module sfj_csr_spy (
   reg [31:0] read_word;
   reg [31:0] tag_word;
   always @* begin
-    read_word = ({32{ctrl_read_reg}} & ctrl_reg) | ({32{status_read_reg}} & status_word) |
-                ({32{play_read_reg}} & play_reg);
+    read_word = ({32{ctrl_select}} & ctrl_reg) | ({32{status_select}} & status_word) |
+                ({32{play_select}} & play_reg);
     for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
       tag_word = {
         14'd0,
@@ -255,15 +256,15 @@ module sfj_csr_spy (
         4'd0,
         tag_copy_reg[XNUM_W*slot_index+:XNUM_W]
       };
-      read_word = read_word | ({32{tag_read_reg[slot_index]}} & tag_word);
+      read_word = read_word | ({32{tag_select[slot_index]}} & tag_word);
     end
   end
 
   // Decode the write address and command a clock ahead
-  // A write is applied in the access phase, and APB holds address and data
-  // from the setup phase on, so the decode of the previous clock is the one
-  // of the write. This keeps the decode out of the clock with the input
-  // delay, and the command decode out of the path to the capture enables.
+  // A write is applied in the clock after its decision clock, and the
+  // copies of address and data hold, so the decode of the previous clock is
+  // the one of the write. This keeps the command decode out of the path to
+  // the capture enables.
   reg  ctrl_write_reg;
   reg  play_write_reg;
   reg  arm_write_reg;

@@ -81,8 +81,8 @@ module sfj_csr_spy_mem (
   end
 
   // Decode the addressed word a clock ahead
-  // The macro data is back two clocks after the APB setup phase, and APB
-  // holds the address until the access ends, so the decode is registered
+  // The macro data is back two clocks after the decision clock, and the
+  // address copy holds until the access ends, so the decode is registered
   // to keep it out of the path from the macro to the write-back data.
   reg     [ IN_WORDS-1:0] in_word_sel_reg;
   reg     [OUT_WORDS-1:0] out_word_sel_reg;
