@@ -78,9 +78,12 @@ time order, a frame before a response of the same clock:
 ``R c data err``
    The next APB transfer completes in clock c. data is ``PRDATA`` in 8 hex
    digits, or ``xxxxxxxx`` for a write. err is ``PSLVERR``. A transfer
-   with its setup phase in clock s completes in s+2 when it is a read and
-   in s+1 when it is a write, except an accepted spy memory access, which
-   completes in s+3.
+   with its setup phase in clock s has its decision clock in s+1 and
+   completes in s+2, except an accepted spy memory access, which completes
+   in s+4. The model applies a write in its completion clock and counts
+   every later clock from there. It refuses a shadow write, a spy memory
+   access and a write to ``SPY_CTRL``, ``SPY_PLAY`` or ``SPY_CMD`` from the
+   swap and spy state of the decision clock.
 
 ``C c n b0 ... b(n-1)``
    A frame whose beat 0 is sampled in clock c and that a reset first
@@ -158,12 +161,13 @@ The model stops with an error instead of guessing in these cases:
 
 * an APB transfer whose setup phase falls in reset (a transfer whose
   completion would come in a reset clock gets no response);
-* an ``ARM`` that would be accepted while locked, unless its setup phase is
-  in phase 8, because the first recorded crossing would depend on how the
+* an ``ARM`` that would be accepted while locked, unless it completes in
+  phase 9, because the first recorded crossing would depend on how the
   block decides it;
-* a ``STOP`` of a recording with its setup phase in phase 0 or 9 to 11;
-* an access whose acceptance depends on a spy change inside its window,
-  and a ``SPY_TAG`` read while the ring records;
+* a ``STOP`` of a recording that completes in phase 10, 11, 0 or 1;
+* an access whose decision clock falls inside the window of a spy change
+  that decides its acceptance, and a ``SPY_TAG`` read while the ring
+  records;
 * a ``SPY_CMD`` write that sets a bit above bit 2;
 * a ``PLAY`` whose start crossing is issued within 2 clocks of the command
   acting, a ``STOP`` that acts within 2 clocks of a played crossing's

@@ -75,12 +75,11 @@ It also checks these rules on its own, without the model:
   read data nibbles that the expected file leaves open (unwritten spy
   memory).
 * Every access has the wait states that the Registers section of
-  :doc:`interface` gives for its kind: one for a register read, none for a
-  register write, exactly two for an accepted spy memory access, and for a
-  refused one those of a register access in its direction. The monitor
-  decides the kind from the address, the direction and ``PSLVERR``, and
-  counts the register reads with one wait state and the spy memory
-  accesses with two on a ``tb: cover`` line.
+  :doc:`interface` gives for its kind: exactly three for an accepted spy
+  memory access and one for every other access, read or write, refused or
+  not. The monitor decides the kind from the address and ``PSLVERR``, and
+  counts the accepted register accesses with one wait state and the spy
+  memory accesses with three on a ``tb: cover`` line.
 
 A frame cut by the end of the run is not compared.
 
@@ -251,9 +250,9 @@ Test                    Seed  Stimulus
                               each (``SPY_STATUS``, an accepted memory read, a refused
                               ``STOP``) and live lanes after the relock
 ``reset_apb``           37    Spy memory reads and writes whose access phase a reset cuts,
-                              unlocked with idle lanes and under traffic, register reads
-                              cut in their wait state and in their completion clock, and an
-                              access in the first clock after each reset
+                              unlocked with idle lanes and under traffic, register reads and
+                              writes cut in their wait state and in their completion clock,
+                              and an access in the first clock after each reset
 ``reset_config``        38    A configuration swapped in at the lock, then a reset in
                               traffic; frames after the relock use the reset configuration
                               and the shadow registers read their reset values
@@ -263,8 +262,8 @@ Test                    Seed  Stimulus
                               ``RESYNC``, relock), at both edges of the model's spy windows
                               (``ARM``, ``STOP``, trigger, freeze, ``PLAY``, end of
                               playback), ``SPY_TAG`` after each freeze and ``STOP``, and
-                              ``SPY_CTRL`` and ``SPY_PLAY`` right before and after a write;
-                              transfers back to back
+                              ``SPY_CTRL`` and ``SPY_PLAY`` right before a write and in the
+                              clock after it completes; transfers back to back
 ``review_lone_tower``   21    A lone tower of 1023 at row 20, column 12
 ``review_eta_edge``     22    A tower of 200 at row 0 over pileup, seed threshold 20
 ``review_badcrc_reach`` 23    A bad CRC on lane 14 beside a jet at column 12
@@ -292,7 +291,8 @@ Test                    Seed  Stimulus
 ``spy_orbit_wrap``      28    Capture and playback across the wrap of a short orbit
 ``spy_apb``             29    Spy accesses in every spy state, strobes, an edited slot
                               played back
-``spy_play_stop``       32    ``STOP`` in a running playback
+``spy_play_stop``       32    ``STOP`` in a running playback, completing in P+5 of the third
+                              played crossing, and in P+6 of it in a second playback
 ``spy_undefined``       33    Spy memory bytes that were never written
 ``full_occupancy``      3     10,000 consecutive busy crossings, latency target
 ``accuracy``            20    10,000 crossings for the ET accuracy target
@@ -365,18 +365,22 @@ The model's own brute-force check of the maxima and lists also stops on
 the first three before the expected file is written, so those runs used a
 copy with that check turned off.
 
-``register_read_edges`` was run once in each simulator against each of two
-copies of the model whose register reads take the value of another clock
-than the setup phase, deliberate test bugs. Every run failed, on the same
-reads in both simulators:
+``register_read_edges`` was run in the four-state simulator against each
+of two copies of the model whose register reads take the value of another
+clock than the setup phase, deliberate test bugs. Both runs failed, on
+these reads:
 
 ========================================== ==========================================
 Deliberate test bug in the model copy      Reads that failed
 ========================================== ==========================================
-Value of the clock after the setup phase   6 ``STATUS``, 10 ``CROSSING``
-Value of the clock before the setup phase  5 ``STATUS``, 11 ``CROSSING``, 1 ``SPY_CTRL``,
+Value of the clock after the setup phase   6 ``STATUS``, 11 ``CROSSING``
+Value of the clock before the setup phase  5 ``STATUS``, 10 ``CROSSING``, 1 ``SPY_CTRL``,
                                            2 ``SPY_PLAY``, 3 ``SPY_STATUS``
 ========================================== ==========================================
+
+Before writes had a wait state, the test also failed against such copies
+in Verilator, on the same reads as in the four-state simulator. Its
+present version was not run in Verilator.
 
 The specification gives no clock for a change of ``SPY_STATUS`` or
 ``SPY_TAG``, and the model leaves every nibble that may change inside its
@@ -385,6 +389,43 @@ early fails only where it crosses a window edge. No spy read failed
 against the late copy. The three ``SPY_STATUS`` reads that failed against
 the early copy lie in the first clock of a command's window, which that
 copy predicts from the clock before the window.
+
+Every test that places a register write at an exact clock was also run
+once in the four-state simulator against two copies of the model whose
+register and ``SPY_CMD`` writes act one clock late or one clock early,
+deliberate test bugs. In these copies the response stays in its
+completion clock, and everything counted from the completion moves by
+one clock: the value that a later read sees, the action of ``CTRL`` and
+``SPY_CMD``, the ``STOP`` commit of a replayed crossing, the swap and spy
+state that decides a refusal, and the ``ORBIT_LEN`` window. Of the twelve
+tests run (``registers``, ``register_read_edges``, ``reset_apb``,
+``spy_apb``, ``swap_enable``, ``shadow_hold``, ``spy_play_stop``,
+``resync``, ``review_resync``, ``counters``, ``spy_roundtrip`` and
+``swap_badcrc``), these failed:
+
+========================== ======================= ========================================================================
+Deliberate test bug        Test that failed        What failed
+========================== ======================= ========================================================================
+Writes act one clock late  ``registers``           A lane counter read in t+2 after ``CNT_CLEAR``
+\                          ``register_read_edges`` 2 ``STATUS``, 1 ``CROSSING``, 1 ``SPY_CTRL``, 2 ``SPY_PLAY`` and
+                                                   3 ``SPY_STATUS`` reads
+\                          ``resync``              One crossing too many listed before each ``RESYNC`` that acts in phase 11
+\                          ``swap_badcrc``         The shadow write completing in M+2 refused
+\                          ``spy_play_stop``       The crossing whose ``STOP`` completes in P+5 replayed
+Writes act one clock early ``register_read_edges`` 2 ``STATUS`` and 1 ``CROSSING`` reads
+\                          ``resync``              The last crossing before a ``RESYNC`` that acts in phase 0 not listed
+\                          ``swap_badcrc``         The shadow write completing in M+3 accepted
+\                          ``spy_play_stop``       The crossing whose ``STOP`` completes in P+6 not replayed
+========================== ======================= ========================================================================
+
+Every other run passed. ``registers`` passed against the early copy,
+which leaves open the counts read after its clears that meet events. Spy
+memory writes keep their own clock in these copies. A second pair of
+copies that also moves the response of every register write by one clock
+was run on the same twelve tests. The early one failed all twelve at the
+first register write, on the response clock. The late one failed eleven
+the same way and stopped in the model on ``register_read_edges``, whose
+back-to-back transfers then overlap.
 
 Each reset test was run once against a model with a deliberately wrong
 expectation (a cut frame one beat shorter or longer, a spy that stays
@@ -444,6 +485,9 @@ Active configuration after reset                     ``reset_config``
 Register map, strobes, errors, counter clears        ``registers``, ``lane_errors``        ``PSLVERR``
 Read value taken in the setup clock of the read      ``register_read_edges``               model copies reading one clock late
                                                                                            and early
+Write taking effect in its completion clock          ``register_read_edges``,              model copies acting one clock late
+                                                     ``registers``, ``resync``,            and early
+                                                     ``swap_badcrc``, ``spy_play_stop``
 Output frame CRC and unused bits                     every test                            monitor format check
 Unknown values on outputs                            every test in the four-state          monitor X check
                                                      simulator

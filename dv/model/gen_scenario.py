@@ -55,7 +55,9 @@ Scenarios and their named seeds:
                           in a quiet gap and inside an event's window
   counters_saturate   31  crossing mismatches on every lane in 65,600
                           crossings, MISM_CNT stopping at 65535 (K)
-  spy_play_stop       32  STOP in the third crossing of an 8-crossing playback
+  spy_play_stop       32  STOP completing in phase 5 of the third crossing of
+                          an 8-crossing playback, and in phase 6 in a second
+                          playback
   spy_undefined       33  spy memory reads of bytes never written since reset
   shadow_hold         34  masks, NOISE_THR and PU_CAP swapped in at the lock,
                           a second set held in the shadow copy for an orbit
@@ -70,9 +72,9 @@ Scenarios and their named seeds:
                           the first clock after each and live lanes after
   reset_apb           37  spy memory reads and writes whose access phase is
                           cut by a reset, unlocked and idle or under
-                          traffic, register reads cut in their wait state
-                          and in their completion clock, and an access in
-                          the first clock after each reset
+                          traffic, register reads and writes cut in their
+                          wait state and in their completion clock, and an
+                          access in the first clock after each reset
   reset_config        38  a configuration swapped in at the lock, then a reset
                           in traffic: frames after the relock use the reset
                           configuration and the shadow copy reads its reset
@@ -187,8 +189,10 @@ def spy_play(first, count, xnum):
 
 
 APB_SPACING = 4
-# A spy memory transfer takes two wait states and keeps 8 clocks clear after it
+# A spy memory transfer takes three wait states and keeps 7 clocks clear after it
 SPY_SPACING = 11
+# Clocks from the setup phase of a register write to its completion
+WRITE_DONE = 2
 
 
 def transfer_length(addr):
@@ -203,8 +207,8 @@ def transfer_length(addr):
 def occupancy(record):
     """Clocks from the setup phase to the completion of a transfer, both included."""
     if transfer_length(record[1]) == SPY_SPACING:
-        return 4
-    return 3 if record[0] == "R" else 2
+        return 5
+    return 3
 
 
 # Clocks after the last slot, so that the file ends in the clock after the
@@ -303,10 +307,10 @@ class Scenario:
         return clock
 
     def arm(self, slot):
-        """ARM with its setup in phase 8, clear of the aligned header and the next crossing."""
-        return self.write(self.clock(slot, 8), SPY_CMD, ARM)
+        """ARM completing in phase 9, clear of the aligned header and the next crossing."""
+        return self.write(self.clock(slot, 9) - WRITE_DONE, SPY_CMD, ARM)
 
-    def stop(self, slot, phase=3):
+    def stop(self, slot, phase=2):
         return self.write(self.clock(slot, phase), SPY_CMD, STOP)
 
     # Physics
@@ -728,10 +732,10 @@ def scenario_swap_badcrc(sc, crossings):
 
     # Each episode: new configuration, SWAP_REQ, swap_enable high at the next marker
     probes = [
-        ("write at M+1 joins the swap", 1, SEED_THR(0), 60),
-        ("write at M+2 gets PSLVERR", 2, SEED_THR(1), 61),
-        ("write at M+49 gets PSLVERR", 49, COEF(0, 5, 0), 0x7FF),
-        ("write at M+50 reaches the shadow only", 50, SEED_THR(2), 62),
+        ("write completing in M+2 joins the swap", 2, SEED_THR(0), 60),
+        ("write completing in M+3 gets PSLVERR", 3, SEED_THR(1), 61),
+        ("write completing in M+50 gets PSLVERR", 50, COEF(0, 5, 0), 0x7FF),
+        ("write completing in M+51 reaches the shadow only", 51, SEED_THR(2), 62),
         ("STATUS at M+1 and M+5", None, None, None),
         ("STATUS at M+46 and M+50", None, None, None),
     ]
@@ -748,8 +752,8 @@ def scenario_swap_badcrc(sc, crossings):
         sc.swen(marker_slot - 2, 1)
         sc.swen(marker_slot + 2, 0)
         if offset is not None:
-            sc.write(marker + offset, addr, value)
-            sc.read(marker + offset + 6, addr)
+            sc.write(marker + offset - WRITE_DONE, addr, value)
+            sc.read(marker + offset + 5, addr)
         elif episode == 4:
             sc.read(marker + 1, STATUS)
             sc.read(marker + 5, STATUS)
@@ -917,8 +921,8 @@ def scenario_resync(sc, crossings):
         if with_swap:
             sc.write(sc.clock(base + 3, 2), SEED_THR(episode % 3), 10 + episode)
             sc.write(sc.clock(base + 4, 2), CTRL, SWAP_REQ)
-        # RESYNC acts in the clock after its completion: setup two clocks earlier
-        sc.write(act - 2, CTRL, RESYNC)
+        # RESYNC acts in the clock after its completion
+        sc.write(act - 1 - WRITE_DONE, CTRL, RESYNC)
         sc.note(last_slot, f"RESYNC acts in phase {phase}{', swap pending' if with_swap else ''}")
         sc.read(act + 2, STATUS)
         sc.read(act + 6, CROSSING)
@@ -1078,7 +1082,7 @@ def scenario_registers(sc, crossings):
     for bit, target in trials:
         for phase in range(12):
             done = sc.clock(slot, phase)
-            sc.write(done - 1, CTRL, bit)
+            sc.write(done - WRITE_DONE, CTRL, bit)
             sc.read(done + 13, target)
             slot += 3
     sc.note(start, "clears meeting events: CTRL completes in phases 0 to 11")
@@ -1182,7 +1186,7 @@ def scenario_review_resync(sc, crossings):
     sc.write(sc.clock(lock + 90), SEED_THR(0), 25)
     sc.write(sc.clock(lock + 91), CTRL, SWAP_REQ)
     act = sc.clock(lock + 100, 4)
-    sc.write(act - 2, CTRL, RESYNC)
+    sc.write(act - 1 - WRITE_DONE, CTRL, RESYNC)
     sc.note(lock + 100, "RESYNC acts in phase 4 of crossing 100, a swap pending")
     slot, phase = sc.events.locate(act + 8)
     sc.mark(slot, phase)
@@ -1491,10 +1495,19 @@ def scenario_spy_play_stop(sc, crossings):
     sc.write(sc.clock(lock + orbit, 4), SPY_CMD, PLAY)
     first = lock + orbit + 10
     spy_lanes_idle(sc, first - 2, first + 9)
-    sc.write(sc.clock(first + 2, 4), SPY_CMD, STOP)
-    sc.note(first + 2, "STOP in phase 6 of the third played crossing: crossings 10 to 12 are played, "
-                       "13 to 19 come from the idle lanes")
-    clock = sc.reads(sc.clock(first + 12), [SPY_STATUS, MISS_CNT(0), MISM_CNT(0), SPY_IN(0, 0)])
+    sc.write(sc.clock(first + 2, 5) - WRITE_DONE, SPY_CMD, STOP)
+    sc.note(first + 2, "STOP completing in phase 5 of the third played crossing: crossings 10 and 11 are "
+                       "played, 12 to 19 come from the idle lanes")
+    sc.reads(sc.clock(first + 12), [SPY_STATUS, MISS_CNT(0), MISM_CNT(0), SPY_IN(0, 0)])
+
+    # Play the ring again in the next orbit and STOP one clock later
+    sc.write(sc.clock(lock + 2 * orbit, 4), SPY_CMD, PLAY)
+    second = lock + 2 * orbit + 10
+    spy_lanes_idle(sc, second - 2, second + 9)
+    sc.write(sc.clock(second + 2, 6) - WRITE_DONE, SPY_CMD, STOP)
+    sc.note(second + 2, "STOP completing in phase 6 of the third played crossing: crossings 10 to 12 are "
+                        "played, 13 to 19 come from the idle lanes")
+    clock = sc.reads(sc.clock(second + 12), [SPY_STATUS, MISS_CNT(0), MISM_CNT(0), SPY_IN(0, 0)])
     if sc.events.locate(clock)[0] >= sc.slots - 8:
         raise ValueError("spy_play_stop: reads do not fit")
 
@@ -1727,7 +1740,7 @@ def scenario_reset_spy(sc, crossings):
 
     # Armed, no trigger yet: STATUS in the first clock after reset
     sc.write(issue(1) + 2, SPY_CTRL, spy_ctrl(8, xnum=3000))
-    sc.write(issue(2) + 8, SPY_CMD, ARM)
+    sc.write(issue(2) + 9 - WRITE_DONE, SPY_CMD, ARM)
     sc.read(issue(5) + 2, SPY_STATUS)
     restart = grid_reset(sc, issue(8) + 4, 2, "reset while the spy is armed")
     sc.read(restart, SPY_STATUS)
@@ -1741,7 +1754,7 @@ def scenario_reset_spy(sc, crossings):
     # accepted spy memory read in the first clock after reset, where the
     # triggered spy would refuse it
     sc.write(issue(2) + 2, SPY_CTRL, spy_ctrl(8, xnum=6))
-    sc.write(issue(2) + 8, SPY_CMD, ARM)
+    sc.write(issue(2) + 9 - WRITE_DONE, SPY_CMD, ARM)
     sc.read(issue(6) + 45, SPY_STATUS)
     restart = grid_reset(sc, issue(10) + 7, 3, "reset while triggered, before the ring froze")
     sc.read(restart, SPY_IN(36, 5))
@@ -1754,7 +1767,7 @@ def scenario_reset_spy(sc, crossings):
     # Ring of crossings 5 to 12 in slots 1 to 7 and 0, played at crossings 30
     # to 37; reset in the fifth played crossing, while the frame of the first leaves
     sc.write(issue(3) + 2, SPY_CTRL, spy_ctrl(8, xnum=5))
-    sc.write(issue(3) + 8, SPY_CMD, ARM)
+    sc.write(issue(3) + 9 - WRITE_DONE, SPY_CMD, ARM)
     sc.read(issue(19) + 2, SPY_STATUS)
     sc.write(issue(19) + 6, SPY_PLAY, spy_play(1, 8, 30))
     sc.write(issue(20) + 4, SPY_CMD, PLAY)
@@ -1802,6 +1815,18 @@ def scenario_reset_apb(sc, crossings):
     sc.read(setup, 0x0000)
     restart = grid_reset(sc, setup + 2, 2, "reset in the clock in which a register read would complete")
     sc.read(restart, STATUS)
+
+    # Unlocked and idle: register writes cut in their wait state and in their completion clock
+    setup = sc.clock(14, 2)
+    sc.write(setup, ORBIT_LEN, 0x123)
+    restart = grid_reset(sc, setup + 1, 1, "one-clock reset in the wait state of a register write")
+    sc.read(restart, ORBIT_LEN)
+    setup = sc.clock(16, 5)
+    sc.write(setup, SEED_THR(1), 0x2A)
+    restart = grid_reset(sc, setup + 2, 2, "reset in the clock in which a register write would complete")
+    sc.write(restart, SEED_THR(2), 0x33)
+    sc.read(restart + 4, SEED_THR(1))
+    sc.read(restart + 8, SEED_THR(2))
 
     # Locked with traffic
     grid = sc.clock(lock)
@@ -2056,7 +2081,7 @@ def scenario_register_read_edges(sc, crossings):
     sc.read(lock_clock + 7, CROSSING)
     sc.read(lock_clock + FIRST_BEAT - 1, LATENCY)
     sc.read(lock_clock + FIRST_BEAT + 4, LATENCY)
-    sc.write(lock_clock + 60, CTRL, SWAP_REQ)
+    sc.write(lock_clock + 61 - WRITE_DONE, CTRL, SWAP_REQ)
     sc.read(lock_clock + 62, CTRL)
     sc.read(lock_clock + 65, STATUS)
     sc.note(lock, "lock and swap; LOCKED and SWAP_BUSY from M+2, the first frame's LATENCY")
@@ -2068,7 +2093,7 @@ def scenario_register_read_edges(sc, crossings):
         sc.read(marker + 2 + offset, STATUS)
         sc.read(marker + 12 + offset, CROSSING)
         sc.read(marker + 50 + offset, STATUS)
-        sc.write(marker + 60, CTRL, SWAP_REQ)
+        sc.write(marker + 61 - WRITE_DONE, CTRL, SWAP_REQ)
         sc.read(marker + 63 + offset, STATUS)
         sc.note(lock + orbit * j, f"swap; STATUS read {offset:+d} clocks from M+2, M+50 and t+2, "
                                   f"CROSSING {offset:+d} from crossing 1")
@@ -2091,7 +2116,7 @@ def scenario_register_read_edges(sc, crossings):
         target = STATUS if e < 3 else CROSSING
         k = resync_first + orbit * e
         done = sc.clock(k, 4)
-        sc.write(done - 1, CTRL, RESYNC)
+        sc.write(done - WRITE_DONE, CTRL, RESYNC)
         sc.read(done + 2 + offset, target)
         relock = k + 6
         sc.mark(relock)
@@ -2104,20 +2129,20 @@ def scenario_register_read_edges(sc, crossings):
     clock = sc.clock(spy_first)
     sc.read(clock, SPY_CTRL)
     sc.write(clock + 3, SPY_CTRL, spy_ctrl(6) | 0xABC << 16)
-    sc.read(clock + 5, SPY_CTRL)
-    sc.read(clock + 8, SPY_PLAY)
-    sc.write(clock + 11, SPY_PLAY, spy_play(5, 3, 0xABC))
-    sc.read(clock + 13, SPY_PLAY)
-    sc.note(spy_first, "SPY_CTRL and SPY_PLAY read in the clock before the write and the clock after it")
+    sc.read(clock + 6, SPY_CTRL)
+    sc.read(clock + 9, SPY_PLAY)
+    sc.write(clock + 12, SPY_PLAY, spy_play(5, 3, 0xABC))
+    sc.read(clock + 15, SPY_PLAY)
+    sc.note(spy_first, "SPY_CTRL and SPY_PLAY read right before the write and in the clock after it completes")
 
     # ARM and STOP with triggers off; reads around the end of each command's window
     for e, offset in enumerate(offsets):
         k = spy_first + 2 + 6 * e
-        sc.read(sc.clock(k, 2), SPY_TAG(2))
-        sc.read(sc.clock(k, 5), SPY_STATUS)
+        sc.read(sc.clock(k, 1), SPY_TAG(2))
+        sc.read(sc.clock(k, 4), SPY_STATUS)
         done = sc.arm(k) - 1
         sc.read(done + 2 + offset, SPY_STATUS)
-        sc.read(sc.clock(k + 3, 0), SPY_STATUS)
+        sc.read(sc.clock(k + 3, 0) - 1, SPY_STATUS)
         done = sc.stop(k + 3) - 1
         sc.read(done + 2 + offset, SPY_STATUS)
         sc.read(done + 5 + offset, SPY_TAG(0))
@@ -2129,9 +2154,9 @@ def scenario_register_read_edges(sc, crossings):
     for e, offset in enumerate(offsets):
         k = trigger_first + 10 * e
         trigger = sc.clock(k + 2)
-        sc.write(sc.clock(k), SPY_CTRL, spy_ctrl(1, xnum=sc.events.slots[k + 2].xnum))
-        sc.read(sc.clock(k, 2), SPY_TAG(1))
-        sc.read(sc.clock(k, 5), SPY_STATUS)
+        sc.write(sc.clock(k) - 3, SPY_CTRL, spy_ctrl(1, xnum=sc.events.slots[k + 2].xnum))
+        sc.read(sc.clock(k, 1), SPY_TAG(1))
+        sc.read(sc.clock(k, 4), SPY_STATUS)
         sc.arm(k)
         for edge in (SPY_TRIGGER_SEEN[0], SPY_TRIGGER_SEEN[1], SPY_FREEZE_SEEN[0], SPY_FREEZE_SEEN[1]):
             sc.read(trigger + edge + offset, SPY_STATUS)
@@ -2146,7 +2171,7 @@ def scenario_register_read_edges(sc, crossings):
     for e, offset in enumerate(offsets):
         k = play_first + (recorded - 1 - play_first) % orbit + orbit * e
         sc.write(sc.clock(k - 1), SPY_PLAY, spy_play(0, 2, sc.events.slots[recorded].xnum))
-        sc.read(sc.clock(k - 1, 2), SPY_PLAY)
+        sc.read(sc.clock(k - 1, 3), SPY_PLAY)
         sc.read(sc.clock(k, 1), SPY_STATUS)
         done = sc.write(sc.clock(k, 4), SPY_CMD, PLAY) - 1
         sc.read(done + 2 + offset, SPY_STATUS)

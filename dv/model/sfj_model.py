@@ -120,8 +120,10 @@ SPY_PLAY = 0x0A0C
 SPY_TAG_FIRST = 0x0A10
 SPY_IN_FIRST = 0x8000
 SPY_OUT_FIRST = 0xE000
-SPY_WAIT_STATES = 2
-READ_WAIT_STATES = 1
+# APB access timing in clocks: the decision clock follows the setup clock
+DECISION_DELAY = 1
+WAIT_STATES = 1
+SPY_WAIT_STATES = 3
 SPY_ARM, SPY_STOP, SPY_PLAY_CMD = 1, 2, 4
 SPY_PLAY_COMMIT = 5
 SPY_IDLE, SPY_ARMED, SPY_TRIGGERED, SPY_FROZEN = 0, 1, 2, 3
@@ -357,15 +359,15 @@ class Spy:
 
     # Commands
 
-    def command(self, setup, done, bits):
-        """SPY_CMD write; returns PSLVERR."""
+    def command(self, decision, done, bits):
+        """SPY_CMD write decided in clock decision; returns PSLVERR."""
         if bits == 0:
             return 0
         if bits & (bits - 1):
             return 1
         # ARM and PLAY are refused while a playback runs, although the state field reads idle or
         # frozen then, because nothing is recorded during playback
-        states = {(s.state, s.playing) for s in self.snapshots(setup, done)}
+        states = {(s.state, s.playing) for s in self.snapshots(decision)}
         accepted = set()
         for state, playing in states:
             if bits in (SPY_ARM, SPY_PLAY_CMD):
@@ -373,7 +375,8 @@ class Spy:
             else:
                 accepted.add(state in (SPY_ARMED, SPY_TRIGGERED) or playing)
         if len(accepted) != 1:
-            raise Ambiguous(f"SPY_CMD write in clock {setup} meets a spy state change whose clock is not specified")
+            raise Ambiguous(f"SPY_CMD write decided in clock {decision} meets a spy state change whose clock is "
+                            "not specified")
         if not accepted.pop():
             return 1
 
@@ -649,7 +652,7 @@ class Model:
         self.shadow = dict(SHADOW_RESET)
         self.spy = Spy(clock)
         self.spy.stop_writes = sorted(
-            setup + 1 for setup, kind, addr, data, strb in self.streams.apb
+            setup + DECISION_DELAY + WAIT_STATES for setup, kind, addr, data, strb in self.streams.apb
             if kind == "W" and (addr & 0xFFFC) == SPY_CMD and data & SPY_STOP and strb & 1)
         self.spies.append(self.spy)
         self.ctrl_due = {}
@@ -819,7 +822,7 @@ class Model:
                 raise ValueError(f"APB transfer in clock {setup} starts before the previous one has completed")
             transfers[setup] = transfer
             # A reset in the access phase ends the transfer
-            previous = min(setup + 1 + self._wait_states(transfer), self._next_reset(setup + 1))
+            previous = min(setup + DECISION_DELAY + self._wait_states(transfer), self._next_reset(setup + 1))
 
         in_reset = True
         self._reset_state(0)
@@ -892,16 +895,14 @@ class Model:
     def _wait_states(transfer):
         if classify(transfer[2] & 0xFFFC) == "spy memory":
             return SPY_WAIT_STATES
-        return READ_WAIT_STATES if transfer[1] == "R" else 0
+        return WAIT_STATES
 
     def _spy_memory(self, setup, kind, addr, data, strb):
-        # An accepted access takes two wait states, and a refused one those of a register access
-        done = setup + 1 + SPY_WAIT_STATES
-        if self.spy.busy_at(setup, done, "spy memory access"):
-            if kind == "R":
-                self._respond(setup + 1 + READ_WAIT_STATES, 0, 1)
-            else:
-                self._respond(setup + 1, None, 1)
+        # Refuse from the spy state of the decision clock, with the wait state of a register access
+        decision = setup + DECISION_DELAY
+        done = decision + SPY_WAIT_STATES
+        if self.spy.busy_at(decision, decision, "spy memory access"):
+            self._respond(decision + WAIT_STATES, 0 if kind == "R" else None, 1)
             return
         place = spy_memory_place(addr)
         if kind == "R":
@@ -912,31 +913,32 @@ class Model:
             self._respond(done, None, 0)
 
     def _spy_command(self, setup, data, strb):
-        done = setup + 1
+        decision = setup + DECISION_DELAY
+        done = decision + WAIT_STATES
         bits = data & strobe_mask(strb)
         if bits & ~7:
             raise Ambiguous(f"SPY_CMD write in clock {setup} sets bits above 2, whose effect is not specified")
         if bits and self.mode == "locked":
             # The model acts on a command in its setup clock, so keep crossing issues clear of it
-            issue = setup + (12 - self.phase) % 12
+            done_phase = (self.phase + done - setup) % 12
             idle = self.spy.state in (SPY_IDLE, SPY_FROZEN) and not self.spy.playing
-            if bits == SPY_ARM and idle and self.phase != 8:
-                raise Ambiguous(f"ARM with its setup in phase {self.phase}: only phase 8 keeps it clear of "
+            if bits == SPY_ARM and idle and done_phase != 9:
+                raise Ambiguous(f"ARM completing in phase {done_phase}: only phase 9 keeps it clear of "
                                 "the aligned header and the next crossing")
-            if bits == SPY_STOP and self.spy.state in (SPY_ARMED, SPY_TRIGGERED) and issue - setup < 4:
-                raise Ambiguous(f"STOP with its setup in phase {self.phase} meets the next crossing")
-        self._respond(done, None, self.spy.command(setup, done, bits))
+            if bits == SPY_STOP and self.spy.state in (SPY_ARMED, SPY_TRIGGERED) and not 2 <= done_phase <= 9:
+                raise Ambiguous(f"STOP completing in phase {done_phase} meets the next crossing")
+        self._respond(done, None, self.spy.command(decision, done, bits))
 
     def _apb(self, transfer):
         setup, kind, addr, data, strb = transfer
         addr &= 0xFFFC
-        done = setup + 1
+        decision = setup + DECISION_DELAY
+        done = decision + WAIT_STATES
         role = classify(addr)
         if role == "spy memory":
             self._spy_memory(setup, kind, addr, data, strb)
             return
         if kind == "R":
-            done += READ_WAIT_STATES
             if role is None:
                 self._respond(done, 0, 1)
             elif role == "counter":
@@ -971,14 +973,14 @@ class Model:
                 self._respond(done, None, 0)
         elif role == "shadow":
             busy = self.swap_clock is not None and \
-                self.swap_clock + SWAP_BUSY_FIRST <= setup <= self.swap_clock + SWAP_BUSY_LAST
+                self.swap_clock + SWAP_BUSY_FIRST <= decision <= self.swap_clock + SWAP_BUSY_LAST
             if busy:
                 self._respond(done, None, 1)
             else:
                 mask = SHADOW[addr][0]
                 self.shadow[addr] = ((self.shadow[addr] & ~bytes_mask) | (data & bytes_mask)) & mask
                 self._respond(done, None, 0)
-        elif self.spy.busy_at(setup, done, "SPY_CTRL or SPY_PLAY write"):
+        elif self.spy.busy_at(decision, decision, "SPY_CTRL or SPY_PLAY write"):
             self._respond(done, None, 1)
         elif addr == SPY_CTRL:
             self.spy.ctrl = ((self.spy.ctrl & ~bytes_mask) | (data & bytes_mask)) & SPY_CTRL_MASK

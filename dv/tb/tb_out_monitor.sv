@@ -25,7 +25,6 @@ module tb_out_monitor
 );
 
   localparam int PRINT_LIMIT = 40;
-  localparam int READ_WAIT_STATES = 1;
   localparam int HISTORY = 64;
   // Clocks from phase 0 of a crossing to beat 0 and to the last beat of its frame
   localparam int FIRST_BEAT = 11 + LATENCY;
@@ -92,7 +91,7 @@ module tb_out_monitor
   int unsigned cover_relock = 0;
   int unsigned cover_slave_error = 0;
   int unsigned cover_wait_states = 0;
-  int unsigned cover_register_read_waits = 0;
+  int unsigned cover_register_waits = 0;
   int unsigned cover_spy_memory_waits = 0;
   int unsigned cover_first_clock_access = 0;
   int unsigned cover_cut_beat[BEATS] = '{default: 0};
@@ -377,11 +376,11 @@ module tb_out_monitor
         fail($sformatf("spy memory %s of %04h answered with %0d wait states", kind, apb_setup_addr, waits));
       else
         cover_spy_memory_waits++;
-    end else if (waits != (pwrite ? 0 : READ_WAIT_STATES))
+    end else if (waits != WAIT_STATES)
       fail($sformatf("%s%s of %04h answered with %0d wait states", pslverr ? "refused " : "", kind,
                      apb_setup_addr, waits));
-    else if (!pwrite && !pslverr)
-      cover_register_read_waits++;
+    else if (!pslverr)
+      cover_register_waits++;
     apb_in_transfer = 0;
     if (waits != 0)
       cover_wait_states++;

@@ -9,7 +9,8 @@ package tb_pkg;
   localparam int OUT_W = 256;
   localparam int LATENCY = 39;
   localparam int ORBIT_LEN_RESET = 3564;
-  localparam int SPY_WAIT_STATES = 2;
+  localparam int WAIT_STATES = 1;
+  localparam int SPY_WAIT_STATES = 3;
 
   localparam bit [15:0] ADDR_CTRL = 16'h0004;
   localparam bit [15:0] ADDR_ORBIT_LEN = 16'h000C;

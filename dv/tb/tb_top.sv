@@ -561,8 +561,8 @@ module tb_top;
              u_monitor.cover_back_to_back, u_monitor.cover_wrap, u_monitor.cover_relock,
              u_monitor.cover_slave_error, u_monitor.cover_wait_states,
              u_monitor.cover_first_clock_access, u_monitor.frames_cut_listed);
-    $display("tb: cover register reads with one wait state %0d, spy memory accesses with two %0d",
-             u_monitor.cover_register_read_waits, u_monitor.cover_spy_memory_waits);
+    $display("tb: cover register accesses with one wait state %0d, spy memory accesses with three %0d",
+             u_monitor.cover_register_waits, u_monitor.cover_spy_memory_waits);
     if (u_monitor.records_consumed != u_monitor.records_total) begin
       $display("ERROR: tb: %0d of %0d expected records consumed", u_monitor.records_consumed,
                u_monitor.records_total);
