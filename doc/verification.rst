@@ -88,7 +88,8 @@ design whose register reads answer with no wait state from an unregistered
 read select, a deliberate test bug. It failed on the wait-state check of
 the monitor and on three assertions of the register block checker (the
 first access clock of a read, the single wait state of a register read, and
-read data from its register).
+read data from its register). That run was made before writes gained their
+wait state, against the checker of that time.
 
 Reset
 ~~~~~
