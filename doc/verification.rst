@@ -766,7 +766,7 @@ Proof                    Unit                  Kind             Depth    Run tim
 ======================== ===================== ================ ======== ===========
 ``sort_compact``         ``sfj_sort_compact``  Bounded          4        1046-2053 s
 ``sort_bitonic_level``   ``sfj_sort_bitonic``  k-induction      2        3-5 s
-``ttc``                  ``sfj_ttc``           PDR, unbounded   none     3040 s
+``ttc``                  ``sfj_ttc``           k-induction      12       4-5 s
 ``rx_lane``              ``sfj_rx``            Bounded          40       283 s
 ``sort_merge``           ``sfj_sort_merge``    k-induction      14       246 s
 ``lmax_spacing``         ``sfj_lmax``          k-induction      8        52-173 s
@@ -777,8 +777,8 @@ Proof                    Unit                  Kind             Depth    Run tim
 The run times come from one run of ``dv/formal/run_formal.py`` with every
 proof and test bug in parallel, on 8 cores that other jobs loaded to
 between 10 and 20, so they are upper figures. That run took about 17 minutes, and
-``ttc`` alone took most of it. The figures of ``sort_compact`` (now three
-clocks deep, so depth 4), ``ttc`` (drain to the last beat of the last frame) and their test bugs come
+``ttc``, then proved by PDR, took most of it. The figures of ``sort_compact`` (now three
+clocks deep, so depth 4) and its test bug come
 from a later run with three proofs at a time on 8 cores that other jobs
 loaded to between 27 and 48, and those of ``sort_merge`` (groups merged in
 pairs) and its test bug from a run of their own.
@@ -792,10 +792,12 @@ finish within 900 s.
 
 The ``lmax_order`` rows and their test bugs were timed in one run of
 ``make formal JOBS=3``, which passed all 20 proofs and 9 test bugs in
-1,028 s on 8 cores shared with other jobs. The slowest in that run were
-``ttc`` (468 s), ``sort_merge`` (384 s) and ``rx_lane`` (224 s). None of
-the three can be shortened without a weaker proof. ``ttc`` is PDR and has
-no depth to cut. The induction of ``sort_merge`` closes only at the last
+1,028 s on 8 cores shared with other jobs, while ``ttc`` was still proved
+by PDR (468 s). With ``ttc`` proved by k-induction, ``make formal JOBS=3``
+passed all 20 proofs and 9 test bugs in 391 s on 8 cores at a load of 4
+to 6. The slowest proofs in that run were ``sort_merge`` (160 s),
+``sort_compact`` (59 to 73 s a task) and ``lmax_spacing_reach`` (71 s), and
+``ttc`` took 5 s. The induction of ``sort_merge`` closes only at the last
 step that depth 14 allows, and the base case takes about 10 s of its time.
 ``rx_lane`` is bounded, and its depth of 40 is what reaches the first
 crossings after a lock.
@@ -823,22 +825,44 @@ dropped entries are never among the best 12, which depends on the levels
 before. Levels 2 and 3 share a clock in ``sfj_sort_bitonic`` itself and
 are checked in simulation only, by the merge twin and ``unit_sort``.
 
-``ttc`` runs with ``ORBIT_LEN`` held for the run at a value from 1 to 4,
-which keeps the crossing counter small. The model runs in pin time. A
-locking marker in clock M is phase 0 of crossing 0 and ``LOCKED`` is set
-from M+2. A swap happens at a marker that locks, or that is in phase 0 of
-crossing 0 while locked, when ``swap_enable`` is high in that clock and a
-request arrived by that clock, and ``SWAP_BUSY`` is then high from M+2 to
-M+49. A ``RESYNC`` acting in clock t (``s_resync`` at the unit) while
-locked, from M+2 on, ignores markers up to P+61 of the slot that contains
-t, and the next marker relocks. Slot s of every issued crossing leaves as a
-token in P+9+s with its slot, group, crossing number and swap bit, and no
-token leaves otherwise. The harness checks ``m_tok`` (without the spy
-fields, which come from the register block), ``m_swap_busy``,
-``m_swap_pending``, ``m_locked``, ``m_resyncing``, ``m_phase`` and
-``m_xnum`` against the model in every clock after the first reset. The same
-proof with any ``ORBIT_LEN`` up to 4,095 (task ``full``) did not converge
-within 20 minutes and is not run.
+``ttc`` runs with ``ORBIT_LEN`` held for the run at any value from 1 to
+4,095. The model runs in pin time. A locking marker in clock M is phase 0
+of crossing 0 and ``LOCKED`` is set from M+2. A swap happens at a marker
+that locks, or that is in phase 0 of crossing 0 while locked, when
+``swap_enable`` is high in that clock and a request arrived by that clock,
+and ``SWAP_BUSY`` is then high from M+2 to M+49. A ``RESYNC`` acting in
+clock t (``s_resync`` at the unit) while locked, from M+2 on, ignores
+markers up to P+61 of the slot that contains t, and the next marker
+relocks. Slot s of every issued crossing leaves as a token in P+9+s with
+its slot, group, crossing number and swap bit, and no token leaves
+otherwise. The harness checks ``m_tok`` (without the spy fields, which come
+from the register block), ``m_swap_busy``, ``m_swap_pending``,
+``m_locked``, ``m_resyncing``, ``m_phase`` and ``m_xnum`` against the model
+in every clock after the first reset.
+
+The ``ttc`` harness also asserts helper invariants, which are proved with
+the properties and never assumed. They state each register of the unit
+that the properties depend on as a function of the model state: the lock
+state, the receiver phase and crossing number (those of the model one
+clock earlier), the orbit length read at the orbit start, the drain count,
+the issue and swap flags of the crossing, the swap of the clock and the
+busy count (49 minus the age of the last swap). Further invariants bound
+the model's own counters and require every stage of the token line to hold
+a well-formed token, whose slot follows from the phase and which continues
+the token one clock younger. Properties and invariants together are
+inductive over one clock, so k-induction closes at its first step for every
+orbit length, and the base case checks the first 12 clocks. In three runs of
+``dv/formal/run_formal.py --only ttc``, one after the other on 8 cores at a
+load of about 3, the proof took 4 s each. The earlier proof of the same
+properties by PDR, for ``ORBIT_LEN`` up to 4 and without the invariants,
+took between 468 s and 3,418 s on 8 cores. PDR on the harness with the
+invariants took 70 s for ``ORBIT_LEN`` up to 4 at a load of about 6, so the
+proof uses k-induction.
+
+A fault in ``sfj_ttc`` that first shows later than 12 clocks after reset
+leaves the induction undecided. ``make formal`` fails on that as on any
+other result than PASS, but a deliberate test bug only counts as caught
+when the proof fails, so a test bug for ``ttc`` must show within 12 clocks.
 
 ``rx_lane`` drives ``sfj_rx`` from ``sfj_ttc`` as in the block, with a free
 orbit marker, ``RESYNC`` and ``ORBIT_LEN``, any word on lane 0, zero on the
@@ -984,7 +1008,10 @@ simulators. Each twin holds the same model as its proof at full size, with
 these differences:
 
 * the ttc twin takes ``ORBIT_LEN`` in the clock after each orbit start,
-  because the register block can change it at any time;
+  because the register block can change it at any time. It also holds the
+  helper invariants of the proof (``a_proof_model_*``, ``a_proof_line_*``
+  and ``a_proof_unit_*``), which read the unit's registers through the
+  bind, and compares the orbit length register with its own copy;
 * the rx twin checks all 28 lanes and pauses for 24 clocks after any clock
   with playback data, because the proof has playback off;
 * the compactor twin checks all 64 positions of all three sizes;
@@ -1022,10 +1049,9 @@ Deliberate test bugs
 These are deliberate test bugs. Each one is applied by
 ``dv/formal/run_formal.py`` to a copy of the unit in
 ``build/formal/bugs/<name>``, never to the product, and the proof must fail
-on the copy. ``dv/formal/test_bugs.tsv`` lists them. PDR reports the
-failure of ``ttc_busy_short`` but SymbiYosys cannot write its trace and
-ends in ERROR, so the runner counts an engine FAIL as a failed proof and
-that test bug leaves no trace.
+on the copy. ``dv/formal/test_bugs.tsv`` lists them. ``ttc_busy_short``
+fails first on the helper invariant of the busy count, at step 3 of the
+base case.
 
 ======================== ============================================ ============================== ========
 Bug                      Change in the copy                           Proof that fails               Run time
@@ -1034,7 +1060,7 @@ Bug                      Change in the copy                           Proof that
                          ranks count only the last 32 positions       positions from 0
 ``level_direction``      A bitonic level orders its pairs by          ``sort_bitonic_level``,        5 s
                          ``DISTANCE`` instead of ``BLOCK``            level 1
-``ttc_busy_short``       ``BUSY_LAST`` of ``sfj_ttc`` is 46, a        ``ttc``                        500 s
+``ttc_busy_short``       ``BUSY_LAST`` of ``sfj_ttc`` is 46, a        ``ttc``                        1 s
                          47-clock busy window
 ``rx_xnum_low_byte``     ``sfj_rx_lane`` compares only bits 7:0 of    ``rx_lane``                    43 s
                          the crossing number

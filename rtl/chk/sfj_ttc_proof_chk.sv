@@ -15,7 +15,18 @@ module sfj_ttc_proof_chk (
     input logic                    m_swap_pending,
     input logic                    m_swap_busy,
     input logic [ `SFJ_XNUM_W-1:0] m_xnum,
-    input logic [`SFJ_PHASE_W-1:0] m_phase
+    input logic [`SFJ_PHASE_W-1:0] m_phase,
+    input logic [`SFJ_PHASE_W-1:0] m_rx_phase,
+    input logic [ `SFJ_XNUM_W-1:0] m_rx_xnum,
+    input logic                    m_rx_flush,
+    input logic [             1:0] state_reg,
+    input logic                    drain_done,
+    input logic [             2:0] drain_reg,
+    input logic [ `SFJ_XNUM_W-1:0] orbit_last_reg,
+    input logic                    issue_reg,
+    input logic                    swap_cross_reg,
+    input logic                    unit_swap,
+    input logic [             5:0] busy_count_reg
 );
 
   // Hold off checks in the last clock of a reset
@@ -182,6 +193,158 @@ module sfj_ttc_proof_chk (
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
       (m_tok & spy_mask) == token_line[TOKEN_DELAY-1]);
 
+  // Helper invariants of the proof
+  // The proof asserts these to close its induction in one clock. They tie
+  // the registers of the unit and of the model to the model state.
+  localparam logic [1:0] ST_ARMED = 2'b00;
+  localparam logic [1:0] ST_LOCKED = 2'b01;
+  localparam logic [1:0] ST_DRAIN = 2'b10;
+
+  function automatic logic [TW-1:0] token_of(input logic valid, input logic [3:0] slot,
+                                             input logic [XW-1:0] number, input logic swap_bit);
+    token_of = '0;
+    if (valid) begin
+      token_of[`SFJ_TOK_VALID]  = 1'b1;
+      token_of[`SFJ_TOK_FIRST]  = slot == 4'd0;
+      token_of[`SFJ_TOK_SWAP]   = swap_bit;
+      token_of[`SFJ_TOK_GVALID] = slot <= 4'd9;
+      token_of[`SFJ_TOK_SLOT]   = slot;
+      token_of[`SFJ_TOK_GROUP]  = (slot <= 4'd9) ? slot : 4'd0;
+      token_of[`SFJ_TOK_XNUM]   = number;
+    end
+  endfunction
+
+  function automatic logic [3:0] phase_before(input logic [3:0] now, input logic [3:0] clocks);
+    phase_before = (now >= clocks) ? now - clocks : now + 4'd12 - clocks;
+  endfunction
+
+  // Describe the previous clock, which the receiver counters hold
+  wire [3:0] phase_last = (phase == 4'd0) ? 4'd11 : phase - 4'd1;
+  wire [XW-1:0] xnum_last = (phase != 4'd0) ? xnum : (xnum == '0) ? orbit_last : xnum - 1'b1;
+  wire [TW-1:0] token_last = token_of(issued_held, phase_last, xnum_last, swap_held);
+  wire lock_clock = (mode == RUN) & (age == 2'd1);
+  wire drain_later = (drain_crossings > 3'd1) | ((drain_crossings == 3'd1) & (phase != 4'd0));
+  wire issue_over = (mode == DRAIN) & drain_later;
+  wire line_empty = (mode == ARMED) | ((mode == DRAIN) & (drain_crossings > 3'd1));
+
+  // Model state
+  a_proof_model_range :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+      (mode != 2'd3) && (age != 2'd3) && (phase <= 4'd11) && (xnum <= orbit_last));
+
+  a_proof_model_age :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+      (mode != ARMED) |-> (age != 2'd0));
+
+  a_proof_model_lock :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+      lock_clock |-> (phase == 4'd1) && (xnum == '0) && issued_held);
+
+  a_proof_model_drain :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+      (mode == DRAIN) |-> (drain_crossings <= IGNORE_CROSSINGS) &&
+      ((drain_crossings != IGNORE_CROSSINGS) || (phase <= IGNORE_PHASE)));
+
+  a_proof_model_issue_over :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+      issue_over |-> !issued_held && !swap_held);
+
+  a_proof_model_swap_issued :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) swap_held |-> issued_held);
+
+  a_proof_model_fired :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+      (since_swap != 6'd0) && (fired_last == (since_swap == 6'd1)));
+
+  a_proof_model_fired_phase :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+      (phase == 4'd1) |-> (swap_held == fired_last));
+
+  // Token line
+  a_proof_line_entry :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) token_line[0] == token_last);
+
+  for (genvar i = 0; i < TOKEN_DELAY; i++) begin : g_line
+    wire valid = token_line[i][`SFJ_TOK_VALID];
+    wire [3:0] slot = token_line[i][`SFJ_TOK_SLOT];
+    wire [XW-1:0] number = token_line[i][`SFJ_TOK_XNUM];
+    wire swap_bit = token_line[i][`SFJ_TOK_SWAP];
+    wire [3:0] slot_expected = phase_before(phase, 4'(i + 1));
+    wire [TW-1:0] token_formed = token_of(valid, slot, number, swap_bit);
+
+    a_proof_line_form :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+        token_line[i] == token_formed);
+
+    a_proof_line_slot :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+        valid |-> (slot == slot_expected));
+
+    a_proof_line_empty :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) line_empty |-> !valid);
+
+    // Link each entry to the one a clock younger
+    if (i > 0) begin : g_follow
+      wire continued = token_line[i-1][`SFJ_TOK_VALID] && (token_line[i-1][`SFJ_TOK_SLOT] != 4'd0);
+      wire [3:0] slot_earlier = token_line[i-1][`SFJ_TOK_SLOT] - 4'd1;
+      wire [TW-1:0] token_earlier = token_of(
+          1'b1, slot_earlier, token_line[i-1][`SFJ_TOK_XNUM], token_line[i-1][`SFJ_TOK_SWAP]
+      );
+
+      a_proof_line_before :
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+          continued |-> (token_line[i] == token_earlier));
+
+      a_proof_line_last :
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+          !continued |-> !valid || (slot == 4'd11));
+    end
+  end
+
+  // Unit registers
+  a_proof_unit_locked :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+      locked == (state_reg == ST_LOCKED));
+
+  a_proof_unit_lock :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) lock_clock |-> m_rx_flush);
+
+  a_proof_unit_armed :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+      (mode == ARMED) |-> ((state_reg == ST_ARMED) && !m_rx_flush) || drain_done);
+
+  a_proof_unit_drain :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+      (mode == DRAIN) |-> (state_reg == ST_DRAIN));
+
+  a_proof_unit_rest :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+      (state_reg == ST_ARMED) |-> (m_rx_phase == 4'd0) && (m_rx_xnum == '0));
+
+  a_proof_unit_counters :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+      (state_reg != ST_ARMED) |->
+      (m_rx_phase == phase_last) && (m_rx_xnum == xnum_last) && (orbit_last_reg == orbit_last));
+
+  a_proof_unit_drain_count :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+      (state_reg == ST_DRAIN) |-> (drain_reg == drain_crossings - 3'(phase == 4'd0)));
+
+  a_proof_unit_issue :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+      issue_reg == (issued_held && !lock_clock));
+
+  a_proof_unit_swap_crossing :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+      swap_cross_reg == (swap_held && (phase != 4'd1)));
+
+  a_proof_unit_swap :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) unit_swap == fired_last);
+
+  a_proof_unit_busy_count :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+      m_swap_busy |-> (busy_count_reg == 6'd49 - busy_age));
+
 endmodule
 
 bind sfj_ttc sfj_ttc_proof_chk u_sfj_ttc_proof_chk (
@@ -198,5 +361,16 @@ bind sfj_ttc sfj_ttc_proof_chk u_sfj_ttc_proof_chk (
     .m_swap_pending(m_swap_pending),
     .m_swap_busy   (m_swap_busy),
     .m_xnum        (m_xnum),
-    .m_phase       (m_phase)
+    .m_phase       (m_phase),
+    .m_rx_phase    (m_rx_phase),
+    .m_rx_xnum     (m_rx_xnum),
+    .m_rx_flush    (m_rx_flush),
+    .state_reg     (state_reg),
+    .drain_done    (drain_done),
+    .drain_reg     (drain_reg),
+    .orbit_last_reg(orbit_last_reg),
+    .issue_reg     (issue_reg),
+    .swap_cross_reg(swap_cross_reg),
+    .unit_swap     (swap_now),
+    .busy_count_reg(busy_count_reg)
 );

@@ -1,16 +1,15 @@
 [tasks]
-orbit4
 full
 
 [options]
 mode prove
+depth 12
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
-orbit4: read_slang --top ttc_fv -G ORBIT_LEN_MAX=4 -I . sfj_ttc.v ttc_fv.sv
-full: read_slang --top ttc_fv -I . sfj_ttc.v ttc_fv.sv
+read_slang --top ttc_fv -I . sfj_ttc.v ttc_fv.sv
 prep -top ttc_fv
 
 [files]

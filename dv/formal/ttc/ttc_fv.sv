@@ -224,4 +224,94 @@ module ttc_fv #(
     end
   end
 
+  // Helper invariants
+  // They tie the registers of the unit and of the model to the model state,
+  // so that the induction closes in one clock. They are asserted like the
+  // properties above, never assumed.
+  localparam logic [1:0] ST_ARMED = 2'b00;
+  localparam logic [1:0] ST_LOCKED = 2'b01;
+  localparam logic [1:0] ST_DRAIN = 2'b10;
+
+  function automatic logic [TW-1:0] token_of(input logic valid, input logic [3:0] slot,
+                                             input logic [XW-1:0] number, input logic swap_bit);
+    token_of = '0;
+    if (valid) begin
+      token_of[`SFJ_TOK_VALID]  = 1'b1;
+      token_of[`SFJ_TOK_FIRST]  = slot == 4'd0;
+      token_of[`SFJ_TOK_SWAP]   = swap_bit;
+      token_of[`SFJ_TOK_GVALID] = slot <= 4'd9;
+      token_of[`SFJ_TOK_SLOT]   = slot;
+      token_of[`SFJ_TOK_GROUP]  = (slot <= 4'd9) ? slot : 4'd0;
+      token_of[`SFJ_TOK_XNUM]   = number;
+    end
+  endfunction
+
+  // Count the phase back without a remainder
+  // A 32-bit remainder here made each step of the base case take minutes.
+  function automatic logic [3:0] phase_before(input logic [3:0] now, input logic [3:0] clocks);
+    phase_before = (now >= clocks) ? now - clocks : now + 4'd12 - clocks;
+  endfunction
+
+  // Describe the previous clock, which the receiver counters hold
+  wire [3:0] phase_last = (phase == 4'd0) ? 4'd11 : phase - 4'd1;
+  wire [XW-1:0] xnum_last = (phase != 4'd0) ? xnum : (xnum == '0) ? orbit_len - 1'b1 : xnum - 1'b1;
+  wire [TW-1:0] token_last = token_of(issued_held, phase_last, xnum_last, swap_held);
+  wire lock_clock = (mode == RUN) & (age == 2'd1);
+  wire drain_later = (drain_crossings > 3'd1) | ((drain_crossings == 3'd1) & (phase != 4'd0));
+  wire issue_over = (mode == DRAIN) & drain_later;
+  wire line_empty = (mode == ARMED) | ((mode == DRAIN) & (drain_crossings > 3'd1));
+
+  always_comb begin
+    if (started) begin
+      // Model state
+      assert ((mode != 2'd3) && (age != 2'd3) && (phase <= 4'd11) && (xnum < orbit_len));
+      assert ((mode == ARMED) || (age != 2'd0));
+      assert (!lock_clock || ((phase == 4'd1) && (xnum == '0) && issued_held));
+      assert ((mode != DRAIN) || (drain_crossings <= IGNORE_CROSSINGS));
+      assert ((mode != DRAIN) || (drain_crossings != IGNORE_CROSSINGS) || (phase <= IGNORE_PHASE));
+      assert (!issue_over || (!issued_held && !swap_held));
+      assert (!swap_held || issued_held);
+      assert ((since_swap != 6'd0) && (fired_last == (since_swap == 6'd1)));
+      assert ((phase != 4'd1) || (swap_held == fired_last));
+
+      // Token line
+      assert (token_line[0] == token_last);
+      for (int i = 0; i < TOKEN_DELAY; i++) begin
+        assert (token_line[i] == token_of(token_line[i][`SFJ_TOK_VALID],
+                                          token_line[i][`SFJ_TOK_SLOT],
+                                          token_line[i][`SFJ_TOK_XNUM],
+                                          token_line[i][`SFJ_TOK_SWAP]));
+        if (token_line[i][`SFJ_TOK_VALID])
+          assert (token_line[i][`SFJ_TOK_SLOT] == phase_before(phase, 4'(i + 1)));
+        assert (!line_empty || !token_line[i][`SFJ_TOK_VALID]);
+      end
+
+      // Link each entry to the one a clock younger
+      for (int i = 1; i < TOKEN_DELAY; i++) begin
+        if (token_line[i-1][`SFJ_TOK_VALID] && (token_line[i-1][`SFJ_TOK_SLOT] != 4'd0))
+          assert (token_line[i] == token_of(1'b1,
+                                            token_line[i-1][`SFJ_TOK_SLOT] - 4'd1,
+                                            token_line[i-1][`SFJ_TOK_XNUM],
+                                            token_line[i-1][`SFJ_TOK_SWAP]));
+        else assert (!token_line[i][`SFJ_TOK_VALID] || (token_line[i][`SFJ_TOK_SLOT] == 4'd11));
+      end
+
+      // Unit registers
+      assert (locked == (dut.state_reg == ST_LOCKED));
+      assert (!lock_clock || m_rx_flush);
+      assert ((mode != ARMED) || ((dut.state_reg == ST_ARMED) && !m_rx_flush) || dut.drain_done);
+      assert ((mode != DRAIN) || (dut.state_reg == ST_DRAIN));
+      if (dut.state_reg == ST_ARMED) assert ((m_rx_phase == 4'd0) && (m_rx_xnum == '0));
+      else
+        assert ((m_rx_phase == phase_last) && (m_rx_xnum == xnum_last) &&
+                (dut.orbit_last_reg == orbit_len - 1'b1));
+      if (dut.state_reg == ST_DRAIN)
+        assert (dut.drain_reg == drain_crossings - 3'(phase == 4'd0));
+      assert (dut.issue_reg == (issued_held && !lock_clock));
+      assert (dut.swap_cross_reg == (swap_held && (phase != 4'd1)));
+      assert (dut.swap_now == fired_last);
+      assert (!m_swap_busy || (dut.busy_count_reg == 6'd49 - busy_age));
+    end
+  end
+
 endmodule
