@@ -8,6 +8,9 @@ windows, subtracts pileup, calibrates, and sends the twelve leading jets of
 each size in a 12-beat output frame a constant 39 clocks after the
 crossing's nominal trailer. It has no back-pressure anywhere.
 
+This is release 1.0 of the block, revision 1 in the low byte of its `ID`
+register. The figures below were measured on the released RTL.
+
 ```
  lanes[28] -> rx -> cond -> sat -> lbuf -> win -> lmax -> compact -> pu -> cal -> merge -> tx -> out[4]
                      |                                             ^                     |
@@ -47,7 +50,7 @@ The interface, every register and the bit-exact arithmetic are specified in
 |---|---|---|---|
 | Latency, nominal trailer to beat 0 | 39 clocks on every one of 10,006 frames, none lost | constant, at most 40 | `make test` (`full_occupancy`) |
 | Calibrated ET against double precision | 100% of 215,232 jets within 1 LSB, largest difference 0.524 LSB | 99.9% within 1 LSB, all within 2 LSB | `make accuracy` after `make test` |
-| Whole instance at 480 MHz, slow ASAP7 corner | worst slack -10.4 ps, 1 failing endpoint, from `s_apb_paddr[6]` to the write enable register of `sfj_csr` (missed); 711,498 cells; two runs on the same RTL agree; the layout estimate of synthesis meets the clock with 15 ps to spare | no negative slack | `make synth` |
+| Whole instance at 480 MHz, slow ASAP7 corner | worst slack +11.1 ps, no failing endpoint; 710,631 cells; two runs on the same RTL agree; the layout estimate of synthesis meets the clock with 59 ps to spare | no negative slack | `make synth` |
 | Synthesized netlist from X | `basic` passes, 18 frames and 3 responses match, every control output known on all 298 clocks after reset | one top-level test passes, control outputs known after reset | `make gatesim` after `make synth` |
 | Line and branch coverage of the RTL, cover points | 382 of 384 lines, 356 of 356 branches, 174 of 174 cover points (134 of them in the datapath checkers) | 90%, every cover point hit | `make coverage` |
 | Layout of every unit, slow and fast corner | all 13 units pass: every net routed, no router DRC or antenna violation, no negative setup or hold slack, routed netlist proved equal to its RTL (table below) | every net routed, no violation, no negative slack, equivalent | `make pnr PNR_UNITS=...` |
@@ -69,7 +72,7 @@ The layout runs each took one unit on 2 threads of a shared machine
 | `sfj_cal` | 144,541 | 180 x 180 | +712.3 / +1,163.7 | +40.1 / +8.7 | `make pnr PNR_UNITS=sfj_cal` |
 | `sfj_sort_merge` | 101,999 | 156 x 156 | +805.5 / +1,187.4 | +39.8 / +7.2 | `make pnr PNR_UNITS=sfj_sort_merge` |
 | `sfj_tx` | 24,677 | 75.1 x 75.1 | +712.6 / +1,220.8 | +19.7 / +10.0 | `make pnr PNR_UNITS=sfj_tx` |
-| `sfj_csr` (25 spy macros) | 68,882 | 181 x 181 | +508.8 / +757.4 | +38.6 / +8.2 | `make pnr PNR_UNITS=sfj_csr` |
+| `sfj_csr` (25 spy macros) | 78,391 | 185 x 185 | +598.8 / +811.2 | +50.3 / +11.2 | `make pnr PNR_UNITS=sfj_csr` |
 
 The largest unit, `sfj_lmax`, took 37 minutes from synthesis to the
 equivalence proof (27 minutes of layout flow, 2.6 GB at most). About a
@@ -118,7 +121,7 @@ test when you ask for both.
   deliberate test bugs that show each proof can fail. Every proved property
   is also a concurrent assertion in the bound checkers, so it runs in every
   simulation. It holds 20 proofs and 9 test bugs, which `make formal
-  JOBS=3` passed in 1,028 s.
+  JOBS=3` passed in 391 s.
 - `make accuracy` compares the jets of the `accuracy` test with a
   double-precision model.
 - `make synth` synthesizes and times the whole instance. `make gatesim`,
