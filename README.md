@@ -52,7 +52,7 @@ The interface, every register and the bit-exact arithmetic are specified in
 | Calibrated ET against double precision | 100% of 215,232 jets within 1 LSB, largest difference 0.524 LSB | 99.9% within 1 LSB, all within 2 LSB | `make accuracy` after `make test` |
 | Whole instance at 480 MHz, slow ASAP7 corner | worst slack +11.1 ps, no failing endpoint; 710,631 cells; two runs on the same RTL agree; the layout estimate of synthesis meets the clock with 59 ps to spare | no negative slack | `make synth` |
 | Synthesized netlist from X | `basic` passes, 18 frames and 3 responses match, every control output known on all 298 clocks after reset | one top-level test passes, control outputs known after reset | `make gatesim` after `make synth` |
-| Line and branch coverage of the RTL, cover points | 382 of 384 lines, 356 of 356 branches, 174 of 174 cover points (134 of them in the datapath checkers) | 90%, every cover point hit | `make coverage` |
+| Line and branch coverage of the RTL, cover points | 383 of 385 lines, 364 of 364 branches, 174 of 174 cover points (134 of them in the datapath checkers) | 90%, every cover point hit | `make coverage` |
 | Layout of every unit, slow and fast corner | all 13 units pass: every net routed, no router DRC or antenna violation, no negative setup or hold slack, routed netlist proved equal to its RTL (table below) | every net routed, no violation, no negative slack, equivalent | `make pnr PNR_UNITS=...` |
 
 The layout runs each took one unit on 2 threads of a shared machine
@@ -131,13 +131,14 @@ test when you ask for both.
   unit by unit from one config (`syn/config.mk`) and one SDC
   (`syn/constraints.sdc`), because the instance is far past 40,000 cells.
 
-In a fresh clone on 8 cores, `.ci/run` passed all six targets in 2,439 s,
-over the half-hour aim: 95 test runs, 29 mutants killed and one waived
-(m027, with its reason in the table), 20 proofs and 9 deliberate test bugs.
-The longest lane was `make test` (2,436 s). In it the Verilator build of
-`tb_top` with coverage counters took 1,711 s beside the other lanes, which
-run at a lower priority, and the longest run, `counters_saturate` in
-Verilator, took 724 s. The test runner stops a Verilator build after an
+In a fresh clone of release 1.0 on 8 cores, with an empty `HOME`, `.ci/run`
+passed all six targets in 1,130 s, within the half-hour aim: 95 test runs,
+29 mutants killed and one waived (m027, with its reason in the table), 20
+proofs and 9 deliberate test bugs. The longest lane was `make test`
+(1,128 s). In it the Verilator build of `tb_top` with coverage counters
+took 794 s beside the other lanes, which run at a lower priority, and the
+longest run, `counters_saturate` in Verilator, took 333 s. `make formal`
+took 777 s and `make lint` 604 s in their lanes. The test runner stops a Verilator build after an
 hour and a run at the limit of its line in the test list.
 
 Which tool runs each step, with versions and commands, is in
