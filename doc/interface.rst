@@ -6,8 +6,8 @@ For every bunch crossing it receives 28 lane frames, one per sector column,
 and sends one output frame a fixed 39 clocks after the crossing's nominal
 trailer. The frame holds the twelve leading jets at each of three window
 sizes (5x5, 7x7 and 9x9 towers), their pileup-subtracted and calibrated
-transverse energies, per-size sums and counts, the lane error flags and a
-CRC. The block runs on one 480 MHz clock, twelve clocks per 25 ns crossing,
+transverse energies, per-size sums, counts and missing-HT vectors, the
+lane error flags and a CRC. The block runs on one 480 MHz clock, twelve clocks per 25 ns crossing,
 and never applies back-pressure.
 
 This page is the reference for integrating and verifying the block. Every
@@ -268,6 +268,40 @@ k = 0 to 3 the number of candidates whose ET is at or above
 crossing has at most 84 candidates per size, so the sum (21 bits) and the
 counts (8 bits) never overflow.
 
+Missing HT
+~~~~~~~~~~
+
+For each size the frame carries the negative vector sum of the calibrated
+ET of the jets that the ET sum counts, that is every candidate of the
+crossing whose calibrated ET is at or above ``SUM_THR[s]``. The direction
+of a jet comes from its column through two tables, ``MHT_COS[c]`` and
+``MHT_SIN[c]``, with one entry for each core column 6 + c (c = 0 to 15).
+An entry is a 12-bit two's complement number with 10 fraction bits, from
+-2.0 (``0x800``) to 2047/1024 (``0x7FF``).
+
+Let colsum[c] be the sum of the calibrated ET (0.25 GeV steps) of the
+counted candidates of size s in column 6 + c. A column holds at most 14
+candidates of one size in a crossing, so colsum[c] is at most 229,362 and
+needs 18 bits, unsigned. The vector sums are
+
+* MHTx = -(colsum[0] * MHT_COS[0] + ... + colsum[15] * MHT_COS[15])
+* MHTy = -(colsum[0] * MHT_SIN[0] + ... + colsum[15] * MHT_SIN[15])
+
+with every table entry read as a signed number. They are exact integers in
+units of 0.25 GeV / 1024 (10 fraction bits in 0.25 GeV steps) and are sent
+as 33-bit two's complement numbers, which never overflow. The block does
+not round them, so that the vectors of several instances can be added
+exactly and rounded once.
+
+The missing-HT saturated flag of size s is set when any counted candidate
+of size s carries the jet saturated flag (see `Calibration`_). It applies
+to the ET sum and the missing HT of that size alike. The flag is sent from
+reset, whatever the tables hold, and with the tables at their reset value
+of zero MHTx and MHTy are zero.
+
+Each instance covers only its own 16 core columns, so the missing HT of a
+detector is the sum of the vectors of its instances.
+
 Several instances
 ~~~~~~~~~~~~~~~~~
 
@@ -299,7 +333,10 @@ Beat   Lane   Bits       Content
 1      s      55:48      Count at ``CNT_THR[s][2]``
 1      s      63:56      Count at ``CNT_THR[s][3]``
 2-7    all    all        Jet lists, see below
-8-10   all    all        Zero
+8      s      32:0       MHTx of size s, two's complement (s = 0, 1, 2)
+8      s      63         Missing-HT saturated flag of size s
+9      s      32:0       MHTy of size s, two's complement
+10     all    all        Zero
 11     0      31:0       CRC-32
 ====== ====== ========== ========================================================
 
@@ -319,6 +356,7 @@ Bits   Jet word field
 31:28  Zero
 ====== ====================================================
 
+Lane 3 of beats 8 and 9, and bits 62:33 of their other lanes, are zero.
 An empty entry is all zero. A listed candidate has the valid bit set, even
 when its calibrated ET is 0.
 
@@ -331,8 +369,8 @@ lane.
 Configuration swap
 ------------------
 
-The thresholds, the mask, the ET edges and the coefficients are
-double-buffered. APB reads and writes the shadow copy, and the datapath uses
+The thresholds, the mask, the ET edges, the coefficients and the
+missing-HT tables are double-buffered. APB reads and writes the shadow copy, and the datapath uses
 an active copy. Setting ``CTRL.SWAP_REQ`` makes a swap pending. The swap
 happens at the first orbit marker that is in phase 0 of crossing 0 (or
 locks the block) while ``swap_enable`` is high in the same clock. That
@@ -399,7 +437,7 @@ Control and status
 =========== ================= ====== ============ ===========================================
 Offset      Name              Access Reset        Fields
 =========== ================= ====== ============ ===========================================
-``0x0000``  ``ID``            RO     0x53464A01   31:8 ``SFJ`` in ASCII, 7:0 revision
+``0x0000``  ``ID``            RO     0x53464A02   31:8 ``SFJ`` in ASCII, 7:0 revision
 ``0x0004``  ``CTRL``          WO     0            0 SWAP_REQ, 1 RESYNC, 2 LAT_CLEAR,
                                                   3 CNT_CLEAR; write 1 to act, reads 0
 ``0x0008``  ``STATUS``        RO     0            0 LOCKED, 1 RESYNCING, 2 SWAP_PENDING,
@@ -414,6 +452,8 @@ Offset      Name              Access Reset        Fields
 
 ``ID`` holds the letters ``SFJ`` in ASCII in bits 31:8 and the revision of
 the register map and output frame in bits 7:0. Revision 1 is release 1.0.
+Revision 2 adds the missing-HT tables and beats 8 and 9 of the output
+frame.
 
 A register read returns the value of the clock of its setup phase. This
 holds for status, counters and ``LATENCY`` alike: the word is sampled in
@@ -459,10 +499,14 @@ Offset              Name              Access Reset   Fields
 ``0x0100 + 32s+4e`` ``ET_EDGE[s][e]`` RW     0x1FFFF 16:0, e = 0 to 6
 ``0x0200 + 4w``     ``MASK[w]``       RW     0       w = 0 to 34; bit b masks tower
                                                      32w+b = 28*row + column
+``0x0300 + 4c``     ``MHT_COS[c]``    RW     0       11:0 two's complement, c = 0 to 15
+``0x0340 + 4c``     ``MHT_SIN[c]``    RW     0       11:0 two's complement, c = 0 to 15
 ``0x0400 + 4i``     ``COEF[i]``       RW     0x400   11:0, i = 80s + 8*(η bin) + (ET bin)
 =================== ================= ====== ======= ===========================================
 
-Offsets ``0x0100 + 32s + 28`` are not in the map.
+Offsets ``0x0100 + 32s + 28`` are not in the map. A missing-HT table
+entry reads back its 12 bits in bits 11:0 with bits 31:12 zero, and bits
+31:12 of a write are ignored.
 
 Counters
 ~~~~~~~~
