@@ -136,6 +136,13 @@
 `define SFJ_LAT_BITONIC 9
 `define SFJ_LAT_MERGE 2
 
+// Missing HT
+`define SFJ_MHT_COEF_W 12
+`define SFJ_MHT_COEF_FRAC 10
+`define SFJ_MHT_TABLE_W 192
+`define SFJ_MHT_COLSUM_W 18
+`define SFJ_MHT_W 33
+
 // APB
 `define SFJ_APB_ADDR_W 16
 

@@ -5,4 +5,5 @@ rtl/chk/sfj_pu_cov.sv
 rtl/chk/sfj_cal_cov.sv
 rtl/chk/sfj_halo_cov.sv
 rtl/chk/sfj_tx_cov.sv
+rtl/chk/sfj_mht_cov.sv
 rtl/chk/sfj_ttc_cov.sv

@@ -1,0 +1,2 @@
++incdir+rtl
+rtl/mht/sfj_mht.v
