@@ -14,8 +14,9 @@ Pipeline
 .. code-block:: text
 
    lanes -> rx -> cond -> sat -> lbuf -> win -> lmax -> compact -> pu -> cal -> merge -> tx -> out
-                   |                                              ^          |
-                   +-------------- pu density (cond tap) ---------+          +-> tx sums and counts
+                   |                                              ^          |           ^
+                   +-------------- pu density (cond tap) ---------+          +-> mht ----+
+                                                                             +-> tx sums and counts
    orbit -> ttc (phase, crossing, tokens, swap, latency)
    APB  <-> csr (registers, shadow configuration, counters, spy, playback)
 
@@ -71,6 +72,7 @@ sort.compact    3        P+23+s           s-2
 pu (subtract)   2        P+25+s           s-2
 cal             4        P+29+s           s-2
 sort.merge      9 + 2    P+40+s           s-2 (list after the last odd group)
+mht             14       result at P+54   all ten groups of the crossing
 tx              n/a      beat b at P+50+b
 =============== ======== ================ =====================================
 
@@ -91,6 +93,38 @@ against group 2k+1. The list after group 2k+1 is thus ready at P+40+s of
 its slot, the clock it would reach with one group a clock, and while group
 2k passes the list still holds the one after group 2k-1 (empty while group
 0 passes). Only the list after group 9 leaves the block.
+
+Missing HT
+~~~~~~~~~~
+
+``sfj_mht`` reads the output register of ``sfj_cal``, as the tx sums do.
+For every group it compares each jet with the active ``SUM_THR`` of its
+size and marks it in the match vector of its column (P+30+s), picks the
+lowest and the other counted jet of each column (P+31+s), and adds both
+into that column's 18-bit sum (P+32+s). The column sums and the saturated
+flags restart at group 0, decoded from the token a clock ahead. A group
+must hold at most two counted jets of a size in one column, because the
+pick adds only two.
+
+In the clock that adds group 9 (P+42) the column sums, the flags and the
+token go to a copy, which holds them from P+43. Four multipliers per size
+(x and y, even and odd column) then read one column pair a clock from P+43
+to P+50. A product takes three clocks: an operand register, the partial
+products reduced to two rows by carry-save adders, and a prefix adder.
+The vector sums subtract the two products of each pair in the next clock.
+The result register takes the vectors after the last pair, the flags and
+the crossing number, and holds them from P+54 until the next crossing's
+result replaces them at P+66. tx reads beat 8 in P+57 and beat 9 in P+58.
+The next crossing's copy is taken in P+54, after the last column pair has
+been read in P+50 and the result taken in P+53.
+
+The sum thresholds load like those of the tx sums, from a token with
+``valid``, ``first`` and ``swap`` set, so both count the same jets. The
+missing-HT tables load with the copy of a crossing whose token has ``swap``
+set, not with its first token. The products of the crossing before then
+still use the old tables, and no crossing mixes two table sets. The shadow
+tables are sampled in P+42 of the swapping crossing, while
+``STATUS.SWAP_BUSY`` refuses shadow writes.
 
 rx also presents the raw aligned stream on its spy port: beat k of crossing
 n (header k = 0, data 1 to 10, trailer 11) at P+9+k. The per-crossing lane
@@ -195,6 +229,8 @@ sort.compact   16 slots per size (``SFJ_CS_*`` record)
 pu             16 slots per size with ET_sub added (``SFJ_PS_*`` record)
 cal            16 jets per size (``SFJ_JET_*`` record), slot order kept
 sort.merge     running top 12 per size, best first, after each odd group
+mht            per size MHTx and MHTy (3 x 33, two's complement), saturated flag
+               (3), crossing number of the held result
 tx             output frame
 ============== ==================================================================
 

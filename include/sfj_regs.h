@@ -4,7 +4,7 @@
 
 /* Control and status */
 #define SFJ_ID_OFFSET                   0x0000u
-#define SFJ_ID_RESET                    0x53464A01u
+#define SFJ_ID_RESET                    0x53464A02u
 
 #define SFJ_CTRL_OFFSET                 0x0004u
 #define SFJ_CTRL_RESET                  0x00000000u
@@ -65,6 +65,7 @@
 #define SFJ_ET_EDGES_PER_SIZE           7u
 #define SFJ_MASK_WORDS                  35u
 #define SFJ_COEFS                       240u
+#define SFJ_MHT_COLS                    16u
 
 #define SFJ_NOISE_THR_OFFSET            0x0040u
 #define SFJ_NOISE_THR_RESET             0x00000000u
@@ -108,6 +109,14 @@
 #define SFJ_COEF_RESET                  0x00000400u
 #define SFJ_COEF_COEF_SHIFT             0u
 #define SFJ_COEF_COEF_MASK              0x00000FFFu
+
+/* Missing-HT tables, entry c for core column 6 + c, 12-bit two's complement */
+#define SFJ_MHT_COS_OFFSET(c)           (0x0300u + 4u * (c))
+#define SFJ_MHT_SIN_OFFSET(c)           (0x0340u + 4u * (c))
+#define SFJ_MHT_RESET                   0x00000000u
+#define SFJ_MHT_COEF_SHIFT              0u
+#define SFJ_MHT_COEF_MASK               0x00000FFFu
+#define SFJ_MHT_COEF_FRAC_BITS          10u
 
 /* Lane counters */
 #define SFJ_LANES                       28u

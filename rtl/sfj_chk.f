@@ -9,7 +9,9 @@ rtl/chk/sfj_sort_chk.sv
 rtl/chk/sfj_pu_chk.sv
 rtl/chk/sfj_cal_chk.sv
 rtl/chk/sfj_tx_chk.sv
+rtl/chk/sfj_mht_chk.sv
 rtl/chk/sfj_csr_chk.sv
+rtl/chk/sfj_top_chk.sv
 rtl/chk/sfj_ttc_proof_chk.sv
 rtl/chk/sfj_rx_proof_chk.sv
 rtl/chk/sfj_sort_proof_chk.sv

@@ -20,6 +20,7 @@ rtl/pu/sfj_pu_recip.v
 rtl/pu/sfj_pu_row.v
 rtl/pu/sfj_pu.v
 rtl/cal/sfj_cal.v
+rtl/mht/sfj_mht.v
 rtl/tx/sfj_tx_sums.v
 rtl/tx/sfj_tx.v
 rtl/common/sfj_ram_sp.v

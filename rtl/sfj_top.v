@@ -38,6 +38,8 @@ module sfj_top (
   wire [`SFJ_EDGES*`SFJ_SUM_W-1:0]            cfg_edge;
   wire [`SFJ_MASK_BITS-1:0]                   cfg_mask;
   wire [`SFJ_COEFS*`SFJ_COEF_W-1:0]           cfg_coef;
+  wire [`SFJ_MHT_TABLE_W-1:0]                 cfg_mht_cos;
+  wire [`SFJ_MHT_TABLE_W-1:0]                 cfg_mht_sin;
 
   // Timing control
   wire [`SFJ_PHASE_W-1:0]  ttc_rx_phase;
@@ -132,6 +134,12 @@ module sfj_top (
   // Sorted lists
   wire [TW-1:0]                                 merge_tok;
   wire [NS*`SFJ_LIST*`SFJ_JET_W-1:0]            merge_list;
+
+  // Missing HT
+  wire [`SFJ_XNUM_W-1:0]                        mht_xnum;
+  wire [NS*`SFJ_MHT_W-1:0]                      mht_x;
+  wire [NS*`SFJ_MHT_W-1:0]                      mht_y;
+  wire [NS-1:0]                                 mht_sat;
 
   // Output frame
   wire [3:0]                                    tx_beat;
@@ -326,6 +334,20 @@ module sfj_top (
       .m_list  (merge_list)
   );
 
+  sfj_mht u_mht (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_cal_tok      (cal_tok),
+      .s_cal_jet      (cal_jet),
+      .s_cfg_sum_thr  (cfg_sum_thr),
+      .s_cfg_mht_cos  (cfg_mht_cos),
+      .s_cfg_mht_sin  (cfg_mht_sin),
+      .m_mht_xnum     (mht_xnum),
+      .m_mht_x        (mht_x),
+      .m_mht_y        (mht_y),
+      .m_mht_sat      (mht_sat)
+  );
+
   sfj_tx u_tx (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -340,6 +362,10 @@ module sfj_top (
       .s_flags_crc    (rx_flags_crc),
       .s_cfg_sum_thr  (cfg_sum_thr),
       .s_cfg_cnt_thr  (cfg_cnt_thr),
+      .s_mht_xnum     (mht_xnum),
+      .s_mht_x        (mht_x),
+      .s_mht_y        (mht_y),
+      .s_mht_sat      (mht_sat),
       .m_out_data     (m_out_data),
       .m_out_valid    (m_out_valid),
       .m_out_first    (m_out_first),
@@ -369,6 +395,8 @@ module sfj_top (
       .m_cfg_edge       (cfg_edge),
       .m_cfg_mask       (cfg_mask),
       .m_cfg_coef       (cfg_coef),
+      .m_cfg_mht_cos    (cfg_mht_cos),
+      .m_cfg_mht_sin    (cfg_mht_sin),
       .m_swap_req       (csr_swap_req),
       .m_resync         (csr_resync),
       .m_lat_clear      (csr_lat_clear),

@@ -12,6 +12,7 @@ module sfj_tx_chk (
     input wire [                         3:0] beat_next,
     input wire [`SFJ_XNUM_W+3*`SFJ_LANES-1:0] entry,
     input wire [              `SFJ_TOK_W-1:0] frame_tok_reg,
+    input wire [             `SFJ_XNUM_W-1:0] s_mht_xnum,
     input wire [              `SFJ_OUT_W-1:0] m_out_data,
     input wire                                m_out_valid,
     input wire                                m_out_first,
@@ -31,6 +32,16 @@ module sfj_tx_chk (
   localparam [3:0] LAST_BEAT = 4'd11;
   localparam [3:0] BEAT_SUMS = 4'd1;
   localparam [3:0] BEAT_LIST0 = 4'd2;
+  localparam [3:0] BEAT_MHT_X = 4'd8;
+  localparam [3:0] BEAT_MHT_Y = 4'd9;
+  localparam integer LANE_W = `SFJ_OUT_W / `SFJ_OUT_LANES;
+  localparam integer MHT_W = `SFJ_MHT_W;
+
+  // Unused bits of the missing-HT beats
+  localparam logic [LANE_W-1:0] MHT_X_LANE = {1'b1, {(LANE_W - 1 - MHT_W) {1'b0}}, {MHT_W{1'b1}}};
+  localparam logic [LANE_W-1:0] MHT_Y_LANE = {{(LANE_W - MHT_W) {1'b0}}, {MHT_W{1'b1}}};
+  localparam logic [`SFJ_OUT_W-1:0] MHT_X_USED = {{LANE_W{1'b0}}, {`SFJ_SIZES{MHT_X_LANE}}};
+  localparam logic [`SFJ_OUT_W-1:0] MHT_Y_USED = {{LANE_W{1'b0}}, {`SFJ_SIZES{MHT_Y_LANE}}};
 
   wire [XW-1:0] frame_xnum = frame_tok_reg[`SFJ_TOK_XNUM];
   wire [XW-1:0] entry_xnum = entry[3*`SFJ_LANES+:XW];
@@ -71,6 +82,9 @@ module sfj_tx_chk (
   a_sums_crossing :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     more && beat_next == BEAT_SUMS |-> cal_xnum_reg == frame_xnum);
+  a_mht_crossing :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+    more && (beat_next == BEAT_MHT_X || beat_next == BEAT_MHT_Y) |-> s_mht_xnum == frame_xnum);
   a_list_final :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     more && beat_next == BEAT_LIST0 |->
@@ -92,8 +106,12 @@ module sfj_tx_chk (
   ) + 1'b1);
   a_frame_unused_zero :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-    m_out_valid && m_out_beat > 4'd7 && m_out_beat < LAST_BEAT |->
+    m_out_valid && m_out_beat > BEAT_MHT_Y && m_out_beat < LAST_BEAT |->
       m_out_data == {`SFJ_OUT_W{1'b0}});
+  a_mht_unused_zero :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+    m_out_valid && (m_out_beat == BEAT_MHT_X || m_out_beat == BEAT_MHT_Y) |->
+      (m_out_data & ~(m_out_beat == BEAT_MHT_X ? MHT_X_USED : MHT_Y_USED)) == {`SFJ_OUT_W{1'b0}});
 
 endmodule
 
@@ -108,6 +126,7 @@ bind sfj_tx sfj_tx_chk u_sfj_tx_chk (
     .beat_next    (beat_next),
     .entry        (entry),
     .frame_tok_reg(frame_tok_reg),
+    .s_mht_xnum   (s_mht_xnum),
     .m_out_data   (m_out_data),
     .m_out_valid  (m_out_valid),
     .m_out_first  (m_out_first),

@@ -26,6 +26,8 @@ module sfj_csr (
     output wire [      `SFJ_EDGES*`SFJ_SUM_W-1:0] m_cfg_edge,
     output wire [             `SFJ_MASK_BITS-1:0] m_cfg_mask,
     output wire [     `SFJ_COEFS*`SFJ_COEF_W-1:0] m_cfg_coef,
+    output wire [           `SFJ_MHT_TABLE_W-1:0] m_cfg_mht_cos,
+    output wire [           `SFJ_MHT_TABLE_W-1:0] m_cfg_mht_sin,
     output wire                                   m_swap_req,
     output wire                                   m_resync,
     output wire                                   m_lat_clear,
@@ -64,7 +66,7 @@ module sfj_csr (
   localparam integer ADDR_W = `SFJ_APB_ADDR_W;
   localparam integer WORD_ADDR_W = ADDR_W - 2;
   localparam integer XNUM_W = `SFJ_XNUM_W;
-  localparam [31:0] ID_VALUE = 32'h53464A01;
+  localparam [31:0] ID_VALUE = 32'h53464A02;
 
   // Word addresses of the control block
   localparam [WORD_ADDR_W-1:0] ADDR_ID = 14'h0000;
@@ -327,7 +329,9 @@ module sfj_csr (
       .m_cfg_cnt_thr(m_cfg_cnt_thr),
       .m_cfg_edge   (m_cfg_edge),
       .m_cfg_mask   (m_cfg_mask),
-      .m_cfg_coef   (m_cfg_coef)
+      .m_cfg_coef   (m_cfg_coef),
+      .m_cfg_mht_cos(m_cfg_mht_cos),
+      .m_cfg_mht_sin(m_cfg_mht_sin)
   );
 
   sfj_csr_cnt u_cnt (

@@ -20,7 +20,9 @@ module sfj_csr_cfg (
     output wire [`SFJ_CNT_THRS*`SFJ_JET_ET_W-1:0] m_cfg_cnt_thr,
     output wire [      `SFJ_EDGES*`SFJ_SUM_W-1:0] m_cfg_edge,
     output wire [             `SFJ_MASK_BITS-1:0] m_cfg_mask,
-    output wire [     `SFJ_COEFS*`SFJ_COEF_W-1:0] m_cfg_coef
+    output wire [     `SFJ_COEFS*`SFJ_COEF_W-1:0] m_cfg_coef,
+    output wire [           `SFJ_MHT_TABLE_W-1:0] m_cfg_mht_cos,
+    output wire [           `SFJ_MHT_TABLE_W-1:0] m_cfg_mht_sin
 );
 
   localparam integer WORD_ADDR_W = `SFJ_APB_ADDR_W - 2;
@@ -39,6 +41,8 @@ module sfj_csr_cfg (
   localparam [7:0] COEF_END = `SFJ_COEFS;
   localparam integer COEF_W = `SFJ_COEF_W;
   localparam integer COEFS = `SFJ_COEFS;
+  localparam integer MHT_W = `SFJ_MHT_COEF_W;
+  localparam integer MHT_COLS = `SFJ_MHT_TABLE_W / `SFJ_MHT_COEF_W;
 
   // Reset values
   localparam [ET_W-1:0] NOISE_RESET = 10'd0;
@@ -47,6 +51,7 @@ module sfj_csr_cfg (
   localparam [THR_W-1:0] THR_RESET = 14'd0;
   localparam [EDGE_W-1:0] EDGE_RESET = 17'h1FFFF;
   localparam [COEF_W-1:0] COEF_RESET = 12'h400;
+  localparam [MHT_W-1:0] MHT_RESET = 12'h000;
 
   // Word addresses
   localparam [WORD_ADDR_W-1:0] ADDR_NOISE = 14'h0010;
@@ -57,6 +62,7 @@ module sfj_csr_cfg (
   localparam [WORD_ADDR_W-7:0] PAGE_EDGE = 8'h01;
   localparam [WORD_ADDR_W-7:0] PAGE_MASK = 8'h02;
   localparam [WORD_ADDR_W-9:0] PAGE_COEF = 6'h01;
+  localparam [WORD_ADDR_W-6:0] PAGE_MHT = 9'h006;
 
   reg [ET_W-1:0] noise_reg;
   reg [ET_W-1:0] cap_reg;
@@ -66,6 +72,8 @@ module sfj_csr_cfg (
   reg [EDGES*EDGE_W-1:0] edge_reg;
   reg [MASK_BITS-1:0] mask_reg;
   reg [COEFS*COEF_W-1:0] coef_reg;
+  reg [MHT_COLS*MHT_W-1:0] mht_cos_reg;
+  reg [MHT_COLS*MHT_W-1:0] mht_sin_reg;
 
   // Decode the pages for the hit
   wire [1:0] edge_size = s_word_addr[4:3];
@@ -79,10 +87,12 @@ module sfj_csr_cfg (
   wire [7:0] coef_index = s_word_addr[7:0];
   wire coef_hit = (s_word_addr[WORD_ADDR_W-1:8] == PAGE_COEF) & (coef_index < COEF_END);
 
+  wire mht_hit = s_word_addr[WORD_ADDR_W-1:5] == PAGE_MHT;
+
   // Decide the hit in the decision clock
   integer index;
   always @* begin
-    m_hit = edge_hit | mask_hit | coef_hit | (s_word_addr == ADDR_NOISE) |
+    m_hit = edge_hit | mask_hit | coef_hit | mht_hit | (s_word_addr == ADDR_NOISE) |
             (s_word_addr == ADDR_CAP);
     for (index = 0; index < SIZES; index = index + 1) begin
       m_hit = m_hit | (s_word_addr == ADDR_SEED + index[WORD_ADDR_W-1:0]) |
@@ -100,6 +110,8 @@ module sfj_csr_cfg (
   wire edge_page = (s_word_addr[WORD_ADDR_W-1:6] == PAGE_EDGE) & ~s_word_addr[5];
   wire mask_page = s_word_addr[WORD_ADDR_W-1:6] == PAGE_MASK;
   wire coef_page = s_word_addr[WORD_ADDR_W-1:8] == PAGE_COEF;
+  wire mht_cos_page = (s_word_addr[WORD_ADDR_W-1:5] == PAGE_MHT) & ~s_word_addr[4];
+  wire mht_sin_page = (s_word_addr[WORD_ADDR_W-1:5] == PAGE_MHT) & s_word_addr[4];
 
   // Split the word index into one-hot nibbles
   // Every select is an AND of a page and two nibble lines, which keeps the
@@ -121,6 +133,8 @@ module sfj_csr_cfg (
   reg [EDGES-1:0] edge_sel_next;
   reg [MASK_WORDS-1:0] mask_sel_next;
   reg [COEFS-1:0] coef_sel_next;
+  reg [MHT_COLS-1:0] mht_cos_sel_next;
+  reg [MHT_COLS-1:0] mht_sin_sel_next;
   integer size;
   integer number;
   always @* begin
@@ -145,6 +159,10 @@ module sfj_csr_cfg (
     for (index = 0; index < COEFS; index = index + 1) begin
       coef_sel_next[index] = coef_page & index_high[index/16] & index_low[index%16];
     end
+    for (index = 0; index < MHT_COLS; index = index + 1) begin
+      mht_cos_sel_next[index] = mht_cos_page & index_low[index];
+      mht_sin_sel_next[index] = mht_sin_page & index_low[index];
+    end
   end
 
   // Hold the selects for the write
@@ -159,6 +177,8 @@ module sfj_csr_cfg (
   reg [EDGES-1:0] edge_sel_reg;
   reg [MASK_WORDS-1:0] mask_sel_reg;
   reg [COEFS-1:0] coef_sel_reg;
+  reg [MHT_COLS-1:0] mht_cos_sel_reg;
+  reg [MHT_COLS-1:0] mht_sin_sel_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
       noise_sel_reg   <= 1'b0;
@@ -169,6 +189,8 @@ module sfj_csr_cfg (
       edge_sel_reg    <= {EDGES{1'b0}};
       mask_sel_reg    <= {MASK_WORDS{1'b0}};
       coef_sel_reg    <= {COEFS{1'b0}};
+      mht_cos_sel_reg <= {MHT_COLS{1'b0}};
+      mht_sin_sel_reg <= {MHT_COLS{1'b0}};
     end else begin
       noise_sel_reg   <= noise_sel_next;
       cap_sel_reg     <= cap_sel_next;
@@ -178,6 +200,8 @@ module sfj_csr_cfg (
       edge_sel_reg    <= edge_sel_next;
       mask_sel_reg    <= mask_sel_next;
       coef_sel_reg    <= coef_sel_next;
+      mht_cos_sel_reg <= mht_cos_sel_next;
+      mht_sin_sel_reg <= mht_sin_sel_next;
     end
   end
 
@@ -206,6 +230,11 @@ module sfj_csr_cfg (
       m_rdata = m_rdata |
                 ({32{coef_sel_next[index]}} & {{(32 - COEF_W) {1'b0}}, coef_reg[COEF_W*index+:COEF_W]});
     end
+    for (index = 0; index < MHT_COLS; index = index + 1) begin
+      m_rdata = m_rdata |
+                ({32{mht_cos_sel_next[index]}} & {{(32 - MHT_W) {1'b0}}, mht_cos_reg[MHT_W*index+:MHT_W]}) |
+                ({32{mht_sin_sel_next[index]}} & {{(32 - MHT_W) {1'b0}}, mht_sin_reg[MHT_W*index+:MHT_W]});
+    end
   end
 
   // Write the addressed register, bytes under their strobes
@@ -219,6 +248,8 @@ module sfj_csr_cfg (
       edge_reg    <= {EDGES{EDGE_RESET}};
       mask_reg    <= {MASK_BITS{1'b0}};
       coef_reg    <= {COEFS{COEF_RESET}};
+      mht_cos_reg <= {MHT_COLS{MHT_RESET}};
+      mht_sin_reg <= {MHT_COLS{MHT_RESET}};
     end else if (s_write_apply) begin
       if (noise_sel_reg) begin
         noise_reg <= (noise_reg & ~s_wmask[ET_W-1:0]) | (s_wdata[ET_W-1:0] & s_wmask[ET_W-1:0]);
@@ -263,6 +294,18 @@ module sfj_csr_cfg (
                                             (s_wdata[COEF_W-1:0] & s_wmask[COEF_W-1:0]);
         end
       end
+      for (index = 0; index < MHT_COLS; index = index + 1) begin
+        if (mht_cos_sel_reg[index]) begin
+          mht_cos_reg[MHT_W*index+:MHT_W] <= (mht_cos_reg[MHT_W*index+:MHT_W] &
+                                              ~s_wmask[MHT_W-1:0]) |
+                                             (s_wdata[MHT_W-1:0] & s_wmask[MHT_W-1:0]);
+        end
+        if (mht_sin_sel_reg[index]) begin
+          mht_sin_reg[MHT_W*index+:MHT_W] <= (mht_sin_reg[MHT_W*index+:MHT_W] &
+                                              ~s_wmask[MHT_W-1:0]) |
+                                             (s_wdata[MHT_W-1:0] & s_wmask[MHT_W-1:0]);
+        end
+      end
     end
   end
 
@@ -274,5 +317,7 @@ module sfj_csr_cfg (
   assign m_cfg_edge    = edge_reg;
   assign m_cfg_mask    = mask_reg;
   assign m_cfg_coef    = coef_reg;
+  assign m_cfg_mht_cos = mht_cos_reg;
+  assign m_cfg_mht_sin = mht_sin_reg;
 
 endmodule

@@ -15,6 +15,14 @@ module sfj_tx (
     input  wire [                      `SFJ_LANES-1:0] s_flags_crc,
     input  wire [        `SFJ_SIZES*`SFJ_JET_ET_W-1:0] s_cfg_sum_thr,
     input  wire [     `SFJ_CNT_THRS*`SFJ_JET_ET_W-1:0] s_cfg_cnt_thr,
+    // The crossing number of the missing HT is read only by the bound checker
+    `pragma diagnostic push
+    `pragma diagnostic ignore="-Wunused-port"
+    input  wire [                     `SFJ_XNUM_W-1:0] s_mht_xnum,
+    `pragma diagnostic pop
+    input  wire [           `SFJ_SIZES*`SFJ_MHT_W-1:0] s_mht_x,
+    input  wire [           `SFJ_SIZES*`SFJ_MHT_W-1:0] s_mht_y,
+    input  wire [                      `SFJ_SIZES-1:0] s_mht_sat,
     output wire [                      `SFJ_OUT_W-1:0] m_out_data,
     output wire                                        m_out_valid,
     output wire                                        m_out_first,
@@ -41,6 +49,7 @@ module sfj_tx (
   localparam integer CORE_FIRST = `SFJ_CORE_FIRST;
   localparam integer CORE_COLS = `SFJ_CORE_COLS;
   localparam integer CRC_W = `SFJ_CRC_W;
+  localparam integer MHT_W = `SFJ_MHT_W;
   localparam [CRC_W-1:0] CRC_POLY = 32'hEDB88320;
   localparam [CRC_W-1:0] CRC_INIT = 32'hFFFFFFFF;
   localparam [BEAT_W-1:0] ARM_SLOT = 4'd8;
@@ -57,6 +66,8 @@ module sfj_tx (
   localparam [BEAT_W-1:0] BEAT_LIST1_TAIL = 4'd5;
   localparam [BEAT_W-1:0] BEAT_LIST2 = 4'd6;
   localparam [BEAT_W-1:0] BEAT_LIST2_TAIL = 4'd7;
+  localparam [BEAT_W-1:0] BEAT_MHT_X = 4'd8;
+  localparam [BEAT_W-1:0] BEAT_MHT_Y = 4'd9;
   localparam [BEAT_W-1:0] BEAT_CRC = 4'd11;
 
   // A list fills one beat with its first eight words and the next with the rest
@@ -100,6 +111,8 @@ module sfj_tx (
   // Content of each beat
   reg  [               OW-1:0] header_beat;
   reg  [               OW-1:0] sums_beat;
+  reg  [               OW-1:0] mht_x_beat;
+  reg  [               OW-1:0] mht_y_beat;
 
   // Output registers and CRC
   reg  [               OW-1:0] out_data_reg;
@@ -290,6 +303,20 @@ module sfj_tx (
     end
   end
 
+  // Lay out the missing HT
+  // The result register of sfj_mht holds the frame's crossing through both
+  // beats, so its outputs are read here without a copy.
+  always @* begin : lay_out_mht
+    integer size;
+    mht_x_beat = {OW{1'b0}};
+    mht_y_beat = {OW{1'b0}};
+    for (size = 0; size < NS; size = size + 1) begin
+      mht_x_beat[size*LANE_W+:MHT_W] = s_mht_x[size*MHT_W+:MHT_W];
+      mht_x_beat[size*LANE_W+LANE_W-1] = s_mht_sat[size];
+      mht_y_beat[size*LANE_W+:MHT_W] = s_mht_y[size*MHT_W+:MHT_W];
+    end
+  end
+
   // Assemble the next beat
   always @* begin : assemble
     integer beat;
@@ -306,6 +333,8 @@ module sfj_tx (
         BEAT_LIST1_TAIL: content[0+:TAIL_W] = word_reg[NLIST*WORD_W+:TAIL_W];
         BEAT_LIST2: content = word_reg[(2*NLIST-HEAD_WORDS)*WORD_W+:OW];
         BEAT_LIST2_TAIL: content[0+:TAIL_W] = word_reg[2*NLIST*WORD_W+:TAIL_W];
+        BEAT_MHT_X: content = mht_x_beat;
+        BEAT_MHT_Y: content = mht_y_beat;
         BEAT_CRC: content[0+:CRC_W] = ~crc_next;
         default: content = {OW{1'b0}};
       endcase
