@@ -188,6 +188,10 @@ difference:
   ``scipy.ndimage.uniform_filter`` with zero padding, every crossing and
   size;
 * every lane CRC and frame CRC of the table-driven CRC against ``zlib``;
+* MHTx, MHTy and the missing-HT saturated flag of every frame against
+  ``dv/model/mht_check.py``, which sums the product of each counted
+  candidate's ET and its table entry in NumPy int64 where the model
+  multiplies column sums by the tables, every crossing and size, and fails on a bit set outside the fields of beats 8 and 9;
 * the vectorized local maxima against a position-by-position search of the
   24 neighbours, and every list against Python's sort, on 256 crossings
   spread over the run (every crossing in a shorter run).
@@ -203,7 +207,8 @@ Scenario                Content
 ======================= ==========================================================
 ``basic``               A few crossings with a few jets, reset configuration
 ``random``              Random physics and configuration, skews 0 to 6 that change
-``full_occupancy``      10,000 busy crossings for the latency target
+``full_occupancy``      10,000 busy crossings for the latency target, random missing-HT
+                        tables and a lone tower in every core column
 ``lone_tower``          Lone towers, one candidate at the tower at every size
 ``compact_jet``         3x3 and 2x2 jets, one candidate at the peak
 ``plateau``             Flat blocks of equal towers, one candidate each
@@ -249,6 +254,14 @@ Scenario                Content
                         and above
 ``suspect_reach``       Bad CRCs at x-h-2, x+h+2, x-h-3 and x+h+3 for each size,
                         saturated towers in the halo alone
+``mht_random``          Random missing-HT tables with -2.0 and 2047/1024 over a mix of
+                        random and directed crossings, a second set swapped in
+``mht_colsum``          Column sums above 2^17 under entries of -2.0 and 2047/1024
+``mht_swap``            Jets in every core column around a table swap at a marker, a
+                        swap held by ``swap_enable`` low
+``mht_threshold``       Jets at ``SUM_THR`` and one LSB below, saturated jets on both
+                        sides of it
+``mht_reset``           Tables through a resync and a reset under traffic
 ``register_read_edges`` Register reads in the clock before, of and after a change
                         of ``STATUS`` and ``CROSSING``, at the edges of the spy
                         windows below, and right before and after ``SPY_CTRL`` and
@@ -278,6 +291,27 @@ The generator runs it after writing the file of a scenario listed in its
 ``CORNER_CASES`` table and exits non-zero when a listed case is missing at
 any size, so a change that moves a jet out of its corner fails the test
 before the simulator starts. ``--require CASE`` does the same by hand.
+
+The missing-HT scenarios are confirmed the same way from the model's output
+by the generator's ``MHT_CASES`` table:
+
+================= ===========================================================
+Scenario          Confirmed at every size
+================= ===========================================================
+``mht_colsum``    A column sum above 2^17 under entries of -2.0 and 2047/1024
+                  in each of the three columns that hold the towers
+``mht_threshold`` A counted jet exactly at ``SUM_THR``, a jet one LSB below,
+                  the flag set by a counted saturated jet and clear beside a
+                  saturated jet below ``SUM_THR``
+``mht_swap``      The configuration changes only at crossing 0, both tables
+                  change, and the crossings on both sides of each change
+                  hold a jet in every core column
+================= ===========================================================
+
+``full_occupancy`` and ``mht_swap`` also check, while they generate each
+crossing, that every core column holds a tower at or above the seed with no
+other such tower within 2 rows and 2 columns, which makes it a candidate at
+every size.
 
 Accuracy
 --------

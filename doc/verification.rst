@@ -286,6 +286,22 @@ Test                    Seed  Stimulus
 ``suspect_reach``       42    A bad CRC at x-h-2, x+h+2, x-h-3 and x+h+3 of a jet for
                               each size, saturated towers at halo columns 5 and 22 in
                               the windows of jets at columns 7 and 20
+``mht_random``          44    240 crossings of random physics and of the directed scenarios
+                              under random tables that hold -2.0 and 2047/1024, a second
+                              table set and ``SUM_THR`` swapped in, table writes with strobes
+                              and bits 31:12 set
+``mht_colsum``          45    Towers of 1023 and 1022 every third row in three adjacent
+                              columns with ``COEF`` 2.0, so that a column sum exceeds 2^17
+                              (up to 229,362) under entries of -2.0 and 2047/1024
+``mht_swap``            46    A lone tower in every core column in every crossing, a swap
+                              held by ``swap_enable`` low, then a swap at the marker of a
+                              20-crossing orbit, table writes at M+1, M+10, M+49 and M+60
+``mht_threshold``       47    Jets exactly at ``SUM_THR`` and one LSB below for each size,
+                              saturated jets above and below ``SUM_THR``, a calibration
+                              overflow without a saturated tower
+``mht_reset``           48    Tables swapped in at the lock, a resync and a 3-clock reset in
+                              beat 9 of a frame under traffic, new tables swapped in at a
+                              later relock
 ``spy_roundtrip``       25    Capture, then playback in later orbits with idle lanes
 ``spy_trigger_xnum``    26    Trigger on a crossing number, count 8, ring read back
 ``spy_trigger_err``     27    Trigger on the first lane flag, count 8, ring read back
@@ -295,9 +311,32 @@ Test                    Seed  Stimulus
 ``spy_play_stop``       32    ``STOP`` in a running playback, completing in P+5 of the third
                               played crossing, and in P+6 of it in a second playback
 ``spy_undefined``       33    Spy memory bytes that were never written
-``full_occupancy``      3     10,000 consecutive busy crossings, latency target
+``full_occupancy``      3     10,000 consecutive busy crossings under random missing-HT
+                              tables, with a lone tower in every core column, latency target
 ``accuracy``            20    10,000 crossings for the ET accuracy target
 ======================= ===== ============================================================
+
+Missing HT
+~~~~~~~~~~
+
+The model compares its missing HT of every frame with per-jet products
+(see the Independent checks section of :doc:`model`), and the generator
+confirms the cases of ``mht_colsum``, ``mht_threshold`` and ``mht_swap`` in
+the model's output before the simulator starts. ``full_occupancy`` runs
+under random tables with a lone tower in every core column, so every
+column sum takes part in every crossing.
+
+Each of these tests was run once in the four-state simulator against
+expected frames from a copy of the model with a deliberately wrong rule and
+its per-jet check turned off, and each of those runs failed on beat 8:
+
+================================================== ===================
+Deliberate test bug in the model copy              Test that failed
+================================================== ===================
+Column sums held as 18-bit signed numbers          ``mht_colsum``
+Jets counted strictly above ``SUM_THR``            ``mht_threshold``
+Crossing 0 of a swap uses the old tables           ``mht_swap``
+================================================== ===================
 
 Corner cases of the datapath
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -501,6 +540,10 @@ Spy capture, triggers and playback                   ``spy_roundtrip``,         
                                                      ``spy_play_stop``
 Spy access rules and undefined contents              ``spy_apb``, ``spy_undefined``        ``PSLVERR``, wait states
 Two instances on shared halo columns                 none yet                              none
+Missing HT, its flag and its tables                  ``mht_random``, ``mht_colsum``,       model's per-jet product check,
+                                                     ``mht_threshold``, ``chip_mht``       missing-HT cases
+Missing-HT tables in a swap and after reset          ``mht_swap``, ``mht_reset``,          missing-HT cases
+                                                     ``full_occupancy``
 ==================================================== ===================================== =====================================
 
 Datapath cover points
@@ -643,7 +686,8 @@ B         global 16 to 43      global 22-37   16-21 (A's core)
 ``dv/model/gen_chip.py`` draws one global event and writes an event file
 for each instance. Both files hold the same slots, markers, ``swap_enable``
 records and APB traffic, and the lanes of each are its own 28 columns. The
-two copies of a shared column get independent skews. The expected
+two copies of a shared column get independent skews. In ``chip_mht`` the
+missing-HT table writes of B carry B's own entries. The expected
 frames of each instance come from the reference model run on its own
 event file. ``chip_stimulus`` drives the common pins from A's file and fails
 the run in any clock where B's file asks for a different reset, marker or
@@ -666,12 +710,16 @@ Scenario              Seed  Stimulus
                             inside the reach or just beyond it
 ``chip_swap``         34    A new configuration and ``SWAP_REQ`` in both instances, held by
                             ``swap_enable`` at one marker and swapped at the next
+``chip_mht``          35    Missing-HT tables of the 32 global core columns, each instance
+                            loaded with the 16 of its own core, and ``SUM_THR`` swapped in
+                            at the lock, then the crossings of ``chip_clean`` and 24
+                            random ones
 ===================== ===== ==============================================================
 
 The generator keeps at most 12 candidates of a size in each instance's core
 for the clean scenarios, and at most 9 of the clean plane for the error
 scenarios, so every candidate is listed. The reset configuration, or in
-``chip_swap`` the configuration in force, has ``PU_CAP`` = 0, so the
+``chip_swap`` and ``chip_mht`` the configuration in force, has ``PU_CAP`` = 0, so the
 subtracted ET equals the window sum in both instances.
 
 Checks
@@ -684,12 +732,17 @@ ends with ``TEST PASSED <name>`` only when both instances pass.
 ``dv/model/check_chip.py`` then reads ``global.npz`` and both received-frame
 files and checks, without the model:
 
-* for ``chip_clean`` and ``chip_swap``, that the jets reported by A and B
+* for ``chip_clean``, ``chip_swap`` and ``chip_mht``, that the jets reported by A and B
   together equal the local maxima of the 44-column plane at global columns
   6 to 37, size by size and crossing by crossing, each reported exactly
   once and by the instance that owns the column, with the calibrated ET,
   saturated and suspect flags computed from the plane and the active
   configuration;
+* for the same scenarios, that each instance's MHTx, MHTy and saturated
+  flag equal the exact sums over the plane's candidates in its own core at
+  or above ``SUM_THR``, and that the two vectors add up to the sum over
+  both cores, compared as integers. ``chip_mht`` fails when no sum carries
+  fraction bits;
 * for ``chip_halo_missing`` and ``chip_halo_badcrc``, that every reported
   jet that is missing from, moved from or duplicated against the clean
   global plane, or whose ET differs from it, is suspect, and that a jet of

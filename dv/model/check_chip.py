@@ -27,7 +27,9 @@ JET_ET_MAX = 0x3FFF
 INSTANCE_NAMES = ("A", "B")
 INSTANCE_FIRST = (0, 16)
 GLOBAL_CORE = range(CORE_FIRST, CORE_FIRST + 32)
-CLEAN_SCENARIOS = ("chip_clean", "chip_swap")
+CLEAN_SCENARIOS = ("chip_clean", "chip_swap", "chip_mht")
+CORE_COLS = 16
+MHT_BITS = 33
 ERROR_SCENARIOS = ("chip_halo_missing", "chip_halo_badcrc")
 PRINT_LIMIT = 30
 
@@ -119,6 +121,42 @@ def reference(plane, config, columns=GLOBAL_CORE):
     return jets
 
 
+def signed_codes(codes):
+    codes = np.asarray(codes, np.int64) & 0xFFF
+    return np.where(codes & 0x800, codes - 0x1000, codes)
+
+
+def missing_ht(jets, config, instance=None):
+    """Exact MHTx, MHTy and saturated flag per size over the core columns of one or both instances."""
+    cos = signed_codes(config["mht_cos"])
+    sin = signed_codes(config["mht_sin"])
+    vectors = []
+    for s in range(SIZES):
+        x = y = 0
+        flag = False
+        for (size, _, column), (et, saturated, _) in jets.items():
+            owner = 0 if column <= CORE_LAST else 1
+            if size != s or et < config["sum_thr"][s] or instance not in (None, owner):
+                continue
+            x -= et * int(cos[column - CORE_FIRST])
+            y -= et * int(sin[column - CORE_FIRST])
+            flag |= saturated
+        vectors.append((x, y, flag))
+    return vectors
+
+
+def received_ht(beats):
+    """MHTx, MHTy and the saturated flag per size from beats 8 and 9."""
+    vectors = []
+    for s in range(SIZES):
+        fields = []
+        for beat in (8, 9):
+            value = lane_word(beats[beat], s) & ((1 << MHT_BITS) - 1)
+            fields.append(value - (1 << MHT_BITS) if value >> (MHT_BITS - 1) else value)
+        vectors.append((fields[0], fields[1], bool(lane_word(beats[8], s) >> 63)))
+    return vectors
+
+
 def per_instance_counts(jets):
     """Candidates of each instance and size."""
     counts = np.zeros((2, SIZES), int)
@@ -168,6 +206,8 @@ class Checker:
         self.compared_jets = 0
         self.compared_positions = 0
         self.suspect_needed = 0
+        self.compared_ht = 0
+        self.fraction_sums = 0
 
     def fail(self, text):
         self.failures += 1
@@ -180,7 +220,8 @@ class Checker:
         d = self.data
         return {"noise": int(d["noise"][slot]), "pu_cap": int(d["pu_cap"][slot]), "seed": d["seed"][slot],
                 "edges": d["edges"][slot], "coef": d["coef"][slot],
-                "mask": d["mask"][slot].astype(bool)}
+                "mask": d["mask"][slot].astype(bool), "sum_thr": d["sum_thr"][slot],
+                "mht_cos": d["mht_cos"][slot], "mht_sin": d["mht_sin"][slot]}
 
     def reach_errors(self, instance, slot, x_global, h, kinds):
         """Error columns of the instance within the reach of a jet at x_global."""
@@ -209,6 +250,25 @@ class Checker:
             self.fail(f"slot {slot}, instance {INSTANCE_NAMES[instance]}: lane flags missing/mismatch/CRC "
                       f"{seen[0]:07x}/{seen[1]:07x}/{seen[2]:07x}, injected {expected[0]:07x}/{expected[1]:07x}/"
                       f"{expected[2]:07x}")
+
+    def check_ht(self, slot, where, ref, frames_by_instance):
+        config = self.config(slot)
+        received = [received_ht(beats) for beats in frames_by_instance]
+        for instance in range(2):
+            expected = missing_ht(ref, config, instance)
+            for s in range(SIZES):
+                if received[instance][s] != expected[s]:
+                    self.fail(f"{where}: {SIZE_NAMES[s]} missing HT of {INSTANCE_NAMES[instance]} "
+                              f"(x, y, flag) {received[instance][s]}, its core jets give {expected[s]}")
+        for s, (x, y, flag) in enumerate(missing_ht(ref, config)):
+            total = (received[0][s][0] + received[1][s][0], received[0][s][1] + received[1][s][1],
+                     received[0][s][2] or received[1][s][2])
+            if total != (x, y, flag):
+                self.fail(f"{where}: {SIZE_NAMES[s]} missing HT summed over A and B {total}, the global "
+                          f"plane gives {(x, y, flag)}")
+            if x % 1024 or y % 1024:
+                self.fraction_sums += 1
+        self.compared_ht += 1
 
     def crossing(self, slot, frames_by_instance, strict):
         d = self.data
@@ -272,6 +332,10 @@ class Checker:
                                   f"{expected[0]} saturated {int(expected[1])}")
                     else:
                         self.suspect_needed += 1
+
+        # Compare the missing HT of each instance and of both together
+        if strict:
+            self.check_ht(slot, where, ref, frames_by_instance)
 
         # Every core jet of the clean plane is reported, unless its owner zeroed a column in reach
         for position in sorted(set(ref) - set(reported)):
@@ -347,9 +411,15 @@ def main():
 
     print(f"check_chip: compared {checker.compared_crossings} crossings, {checker.compared_positions} "
           f"candidates of the global plane, {checker.compared_jets} reported jets", flush=True)
-    if not strict:
+    if strict:
+        print(f"check_chip: compared the missing HT of {checker.compared_ht} crossings, "
+              f"{checker.fraction_sums} sums with fraction bits", flush=True)
+    else:
         print(f"check_chip: {checker.suspect_needed} reported jets differ from the clean plane and are "
-              f"suspect", flush=True)
+              f"suspect; the missing HT is not compared", flush=True)
+    if scenario == "chip_mht" and checker.fraction_sums == 0:
+        print("check_chip: FAIL: no missing-HT sum with fraction bits was compared", flush=True)
+        return 1
     if checker.compared_crossings == 0 or checker.compared_jets == 0:
         print("check_chip: FAIL: nothing was compared", flush=True)
         return 1

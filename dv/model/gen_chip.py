@@ -18,6 +18,9 @@ Scenarios and their named seeds:
                          column, up to three columns beyond a jet's window
   chip_swap          34  a configuration requested in both instances, held by
                          swap_enable at one marker and swapped at the next
+  chip_mht           35  missing-HT tables of the 32 global core columns, each
+                         instance loaded with its own 16, and SUM_THR swapped in
+                         at the lock, the crossings of chip_clean (K, default 24)
 """
 
 import argparse
@@ -32,14 +35,16 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import check_chip  # noqa: E402
 import gen_scenario  # noqa: E402
 import sfj_events  # noqa: E402
-from gen_scenario import COEF, CTRL, ET_EDGE, LATENCY, NOISE_THR, ORBIT_LEN, PU_CAP, SEED_THR, STATUS, SWAP_REQ  # noqa: E402
+from gen_scenario import (COEF, CTRL, ET_EDGE, LATENCY, MHT_COS, MHT_SIN, NOISE_THR, ORBIT_LEN, PU_CAP,  # noqa: E402
+                          SEED_THR, STATUS, SUM_THR, SWAP_REQ)
 from sfj_events import LANES, ROWS  # noqa: E402
 
 GLOBAL_COLS = check_chip.GLOBAL_COLS
 INSTANCE_FIRST = check_chip.INSTANCE_FIRST
 SHARED_LANES = (range(22, 28), range(0, 6))
 ID = 0x0000
-SEEDS = {"chip_clean": 31, "chip_halo_missing": 32, "chip_halo_badcrc": 33, "chip_swap": 34}
+SEEDS = {"chip_clean": 31, "chip_halo_missing": 32, "chip_halo_badcrc": 33, "chip_swap": 34, "chip_mht": 35}
+CORE_COLS = 16
 CLEAN_LIMIT = 12
 ERROR_LIMIT = 9
 DRAW_TRIES = 200
@@ -48,7 +53,8 @@ DRAW_TRIES = 200
 def reset_config():
     return {"noise": 0, "pu_cap": 0, "seed": np.full(3, 10, np.int64),
             "edges": np.full((3, 7), 0x1FFFF, np.int64), "coef": np.full(240, 0x400, np.int64),
-            "mask": np.zeros((ROWS, GLOBAL_COLS), bool)}
+            "mask": np.zeros((ROWS, GLOBAL_COLS), bool), "sum_thr": np.zeros(3, np.int64),
+            "mht_cos": np.zeros(2 * CORE_COLS, np.int64), "mht_sin": np.zeros(2 * CORE_COLS, np.int64)}
 
 
 class Chip:
@@ -65,6 +71,8 @@ class Chip:
         self.shadow = reset_config()
         self.active = [reset_config() for _ in range(slots)]
         self.issued = np.zeros(slots, bool)
+        # Write data of instance B where it differs from that of A, by slot, phase and address
+        self.data_b = {}
 
     @property
     def slots(self):
@@ -93,9 +101,19 @@ class Chip:
             self.shadow["edges"][(addr - 0x100) // 32, (addr - 0x100) % 32 // 4] = data
         elif 0x400 <= addr < 0x7C0:
             self.shadow["coef"][(addr - 0x400) // 4] = data
+        elif 0x58 <= addr < 0x64:
+            self.shadow["sum_thr"][(addr - 0x58) // 4] = data
         elif addr not in (CTRL, ORBIT_LEN):
             raise ValueError(f"{self.name}: the check does not follow register {addr:04x}")
         return self.timing.write(clock, addr, data)
+
+    def write_table(self, clock, table, c, code_a, code_b):
+        """Missing-HT entry c of instance A (global column 6 + c) and of B (global column 22 + c)."""
+        addr = (MHT_COS if table == "mht_cos" else MHT_SIN)(c)
+        self.shadow[table][c] = code_a
+        self.shadow[table][CORE_COLS + c] = code_b
+        self.data_b[self.timing.events.locate(clock) + (addr,)] = code_b
+        return self.timing.write(clock, addr, code_a)
 
     def writes(self, clock, pairs):
         for addr, data in pairs:
@@ -135,6 +153,10 @@ class Chip:
         first = INSTANCE_FIRST[instance]
         events.towers[:] = np.transpose(self.plane[:, :, first : first + LANES], (0, 2, 1))
         events.skew[:] = self.skew[instance]
+        if instance == 1:
+            for k, slot in enumerate(events.slots):
+                slot.apb = [(phase, kind, addr, self.data_b.get((k, phase, addr), data), strobe)
+                            for phase, kind, addr, data, strobe in slot.apb]
         for slot, faults in enumerate(self.faults):
             for owner, lane, kind in faults:
                 if owner != instance:
@@ -165,6 +187,9 @@ class Chip:
             noise=np.array([c["noise"] for c in self.active]), pu_cap=np.array([c["pu_cap"] for c in self.active]),
             seed=np.array([c["seed"] for c in self.active]), edges=np.array([c["edges"] for c in self.active]),
             coef=np.array([c["coef"] for c in self.active]), mask=np.array([c["mask"] for c in self.active]),
+            sum_thr=np.array([c["sum_thr"] for c in self.active]),
+            mht_cos=np.array([c["mht_cos"] for c in self.active]),
+            mht_sin=np.array([c["mht_sin"] for c in self.active]),
             **lane_flags)
 
 
@@ -398,11 +423,55 @@ def scenario_chip_swap(name, seed, crossings):
     return chip
 
 
+def scenario_chip_mht(name, seed, crossings):
+    cases = directed_clean()
+    count = crossings or 24
+    rng = np.random.default_rng(seed)
+    codes = {table: rng.integers(0, 0x1000, 2 * CORE_COLS) for table in ("mht_cos", "mht_sin")}
+    codes["mht_cos"][[3, 20]] = gen_scenario.MHT_NEGATIVE_MOST
+    codes["mht_sin"][[9, 30]] = gen_scenario.MHT_POSITIVE_MOST
+    for table in codes.values():
+        if not ((table % 1024 != 0) | (table == gen_scenario.MHT_NEGATIVE_MOST)).all():
+            raise ValueError(f"{name}: a table entry other than -2.0 without fraction bits")
+    thresholds = [(SUM_THR(s), int(rng.integers(0, 300))) for s in range(3)]
+    lock = (2 * 2 * CORE_COLS + len(thresholds) + 3) * gen_scenario.APB_SPACING // 12 + 2
+    chip = Chip(name, seed, lock + len(cases) + count + 2)
+    chip.rng = rng
+
+    # Load each instance's tables and SUM_THR and swap them in at the lock
+    clock = chip.clock(0, 4)
+    for table in ("mht_cos", "mht_sin"):
+        for c in range(CORE_COLS):
+            clock = chip.write_table(chip.timing.free(clock), table, c, int(codes[table][c]),
+                                     int(codes[table][CORE_COLS + c]))
+    clock = chip.writes(clock, thresholds)
+    request = chip.write(chip.timing.free(clock), CTRL, SWAP_REQ)
+    if request + 2 > chip.clock(lock):
+        raise ValueError(f"{name}: the tables do not fit before slot {lock}")
+    chip.timing.swen(lock, 1)
+    chip.lock(lock)
+    chip.swap(lock)
+    chip.note(lock, "lock, tables and SUM_THR swapped in")
+    chip.timing.read(chip.clock(lock, 5), STATUS)
+    chip.timing.read(chip.clock(lock + 1, 5), MHT_COS(3))
+    chip.timing.read(chip.clock(lock + 2, 5), MHT_SIN(14))
+    for k, (words, text) in enumerate(cases):
+        most, _ = chip.occupancy(lock + k, words)
+        if most > CLEAN_LIMIT:
+            raise ValueError(f"{name}: directed case '{text}' has {most} candidates in one instance")
+        chip.plane[lock + k] = words
+        chip.note(lock + k, text)
+    for k in range(lock + len(cases), lock + len(cases) + count):
+        chip.place(k, lambda: random_plane(chip.rng), CLEAN_LIMIT)
+    return chip
+
+
 SCENARIOS = {
     "chip_clean": scenario_chip_clean,
     "chip_halo_missing": scenario_chip_halo_missing,
     "chip_halo_badcrc": scenario_chip_halo_badcrc,
     "chip_swap": scenario_chip_swap,
+    "chip_mht": scenario_chip_mht,
 }
 
 

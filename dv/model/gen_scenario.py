@@ -96,6 +96,21 @@ Scenarios and their named seeds:
                           before, of and after a change of STATUS, CROSSING,
                           SPY_STATUS, SPY_TAG, SPY_CTRL and SPY_PLAY, or at
                           the edges of the spy windows of the model
+  mht_random      44  random missing-HT tables with -2.0 and 2047/1024, random
+                      configuration, crossings of the other scenarios among
+                      random ones, a second table set swapped in; table
+                      writes with strobes and bits 31:12 set (K, default 240)
+  mht_colsum      45  towers of 1023 and 1022 every third row in three
+                      adjacent columns, COEF 2.0: column sums above 2^17
+                      under table entries of -2.0 and 2047/1024
+  mht_swap        46  a lone tower in every core column in every crossing,
+                      a swap held by swap_enable low, then a swap at the
+                      marker of a 20-crossing orbit, table writes around
+                      the busy window
+  mht_threshold   47  jets exactly at SUM_THR and one LSB below, saturated
+                      jets above and below SUM_THR, a calibration overflow
+  mht_reset       48  tables in at the lock, a resync and a reset under
+                      traffic, new tables swapped in at a relock
 """
 
 import argparse
@@ -108,6 +123,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import corner_cases  # noqa: E402
 import sfj_events  # noqa: E402
+import sfj_model  # noqa: E402
 from sfj_events import LANES, ROWS  # noqa: E402
 from sfj_model import (FIRST_BEAT, LAST_BEAT, RESYNC_IGNORE, SPY_FREEZE_SEEN, SPY_PLAY_END,  # noqa: E402
                        SPY_TRIGGER_SEEN)
@@ -147,6 +163,14 @@ def MASK(w):
 
 def COEF(s, eta, et_bin):
     return 0x400 + 4 * (80 * s + 8 * eta + et_bin)
+
+
+def MHT_COS(c):
+    return 0x300 + 4 * c
+
+
+def MHT_SIN(c):
+    return 0x340 + 4 * c
 
 
 def MISS_CNT(i):
@@ -467,16 +491,22 @@ def scenario_random(sc, crossings):
 
 def scenario_full_occupancy(sc, crossings):
     count = crossings or 10000
-    lock = 2
+    pairs = mht_pairs(*mht_tables(np.random.default_rng(SEEDS["full_occupancy"])))
+    lock = slots_for(pairs)
     sc.__init__(sc.name, SEEDS["full_occupancy"], lock + count + 2)
     rng = sc.rng
+    pairs = mht_pairs(*mht_tables(rng))
+    configure_at_lock(sc, pairs, lock)
     sc.mark(lock)
     sc.number(lock)
     sc.events.skew[:] = rng.integers(0, 7, LANES)
     for k in range(lock, lock + count):
         if k % 2000 == 0:
             print(f"gen_scenario: crossing {k - lock}", flush=True)
-        sc.set_towers(k, random_physics(rng, busy=True))
+        words = with_column_jets(random_physics(rng, busy=True), rng)
+        if not lone_in_every_column(words):
+            raise ValueError(f"full_occupancy: slot {k} leaves a core column without a lone tower")
+        sc.set_towers(k, words)
         if k % 500 == 0 and k > lock + 10:
             sc.read(sc.free(sc.clock(k, 6)), LATENCY)
     sc.read(sc.free(sc.clock(lock + count, 0)), LATENCY)
@@ -2184,6 +2214,266 @@ def scenario_register_read_edges(sc, crossings):
                        "and from each edge of the end window")
 
 
+# Missing HT
+
+MHT_NEGATIVE_MOST = 0x800
+MHT_POSITIVE_MOST = 0x7FF
+# Rows kept for one lone tower in every core column, three rows apart
+# between neighbouring columns; the physics above them ends at row 30
+COLUMN_JET_ROWS = (33, 36, 39)
+COLUMN_JET_CLEAR = 31
+
+
+def mht_tables(rng, extremes=2):
+    """MHT_COS and MHT_SIN codes, each table holding -2.0 and 2047/1024 in random columns."""
+    tables = rng.integers(0, 0x1000, (2, 16))
+    for table in tables:
+        columns = rng.choice(16, 2 * extremes, replace=False)
+        table[columns[:extremes]] = MHT_NEGATIVE_MOST
+        table[columns[extremes:]] = MHT_POSITIVE_MOST
+    return tables[0], tables[1]
+
+
+def mht_pairs(cos, sin):
+    return [(MHT_COS(c), int(cos[c])) for c in range(16)] + [(MHT_SIN(c), int(sin[c])) for c in range(16)]
+
+
+def column_jet_cells(rng, first_row, rows_apart=3, low=20, high=1024):
+    """Lone towers in every core column, no two within 2 rows and 2 columns."""
+    cells = {}
+    for x in range(6, 22):
+        cells[first_row + rows_apart * (x % 3), x] = int(rng.integers(low, high))
+    return cells
+
+
+def with_column_jets(words, rng):
+    """Clear the bottom rows and put a lone tower in every core column there."""
+    words = words.copy()
+    words[COLUMN_JET_CLEAR:] = 0
+    for (row, col), value in column_jet_cells(rng, COLUMN_JET_ROWS[0]).items():
+        words[row, col] = value
+    return words
+
+
+def lone_in_every_column(words, seed=10):
+    """True when every core column holds a tower at or above the seed with no other within 2 towers.
+
+    Such a tower is a candidate at every size, because neighbours below the
+    seed impose nothing.
+    """
+    seeded = (words & 0x3FF) >= seed
+    padded = np.zeros((ROWS + 4, LANES + 4), np.int64)
+    padded[2 : ROWS + 2, 2 : LANES + 2] = seeded
+    around = sum(padded[2 + dr : ROWS + 2 + dr, 2 + dx : LANES + 2 + dx]
+                 for dr in range(-2, 3) for dx in range(-2, 3))
+    lone = seeded & (around == 1)
+    return bool(lone[:, 6:22].any(axis=0).all())
+
+
+def scenario_towers(name):
+    """Tower words of every crossing with towers in another scenario."""
+    other = Scenario(name, SEEDS[name], 0)
+    SCENARIOS[name](other, None)
+    return [other.events.towers[k].T.astype(np.int64) for k in range(other.slots) if other.events.towers[k].any()]
+
+
+MHT_MIX = ("lone_tower", "compact_jet", "plateau", "eta_edge", "core_halo", "pileup_above", "list_ties",
+           "maxima_edges", "calib_bins", "suspect_reach")
+
+
+def scenario_mht_random(sc, crossings):
+    count = crossings or 240
+    orbit = count // 2
+    probe = np.random.default_rng(0)
+    lock = slots_for([(ORBIT_LEN, orbit)] + random_config(probe) + mht_pairs(*mht_tables(probe)))
+    sc.__init__(sc.name, SEEDS["mht_random"], lock + count + 2)
+    rng = sc.rng
+    first = [(ORBIT_LEN, orbit)] + random_config(rng) + mht_pairs(*mht_tables(rng))
+    configure_at_lock(sc, first, lock)
+    sc.mark(lock)
+    sc.number(lock, orbit)
+    sc.mark(lock + orbit)
+
+    # Mix crossings of the other scenarios among random ones
+    mixed = [words for name in MHT_MIX for words in scenario_towers(name)]
+    order = rng.permutation(len(mixed))
+    for n, k in enumerate(range(lock, lock + count)):
+        if n % 3 == 0:
+            sc.set_towers(k, mixed[order[(n // 3) % len(mixed)]])
+        else:
+            sc.set_towers(k, random_physics(rng, busy=n % 3 == 2))
+    skews = rng.integers(0, 7, LANES)
+    sc.events.skew[lock:] = skews
+
+    # Probe the field width and strobes, then swap a second set in at the next marker
+    clock = sc.clock(lock + 6)
+    for n in range(8):
+        addr = (MHT_COS if n % 2 else MHT_SIN)(int(rng.integers(0, 16)))
+        data = int(rng.integers(0, 1 << 32))
+        clock = sc.write(sc.free(clock), addr, data, [0xF, 0x1, 0x2, 0x3, 0xC, 0x8, 0x6, 0x0][n])
+        clock = sc.read(sc.free(clock), addr)
+    cos, sin = mht_tables(rng, extremes=3)
+    second = mht_pairs(cos, sin) + [(SUM_THR(s), int(rng.integers(0, 600))) for s in range(3)]
+    clock = sc.writes(clock, second)
+    clock = sc.reads(sc.free(clock), [MHT_COS(0), MHT_SIN(15)])
+    sc.write(sc.free(clock), CTRL, SWAP_REQ)
+    if sc.events.locate(clock)[0] >= lock + orbit - 2:
+        raise ValueError("mht_random: the second table set does not fit in the first orbit")
+    sc.note(lock + orbit, "second table set and SUM_THR swapped in")
+
+
+# First columns of the three-column groups, where the plateau leaves its candidates
+MHT_COLSUM_COLUMNS = (6, 12, 19)
+
+
+def scenario_mht_colsum(sc, crossings):
+    # ET_EDGE stays at its reset value, so every window is in ET bin 0
+    pairs = [(COEF(s, eta, 0), 0x800) for s in range(3) for eta in range(10)]
+    cos = np.full(16, 0x155)
+    sin = np.full(16, 0xEAB)
+    for column in MHT_COLSUM_COLUMNS:
+        cos[column - 6] = MHT_NEGATIVE_MOST
+        sin[column - 6] = MHT_POSITIVE_MOST
+    pairs += mht_pairs(cos, sin)
+    cases = []
+    for value in (1023, 1022):
+        for first in (12, 6, 19):
+            et = empty()
+            et[::3, first : first + 3] = value
+            cases.append((pack(et), f"towers of {value} every third row in columns {first} to {first + 2}"))
+    et = empty()
+    for first in (6, 19):
+        et[::3, first : first + 3] = 1023
+    cases.append((pack(et), "towers of 1023 every third row in columns 6 to 8 and 19 to 21"))
+    _directed(sc, SEEDS["mht_colsum"], cases, pairs)
+
+
+def scenario_mht_swap(sc, crossings):
+    orbit = 20
+    rng_seed = SEEDS["mht_swap"]
+    rng = np.random.default_rng(rng_seed)
+    sets = []
+    for n in range(2):
+        cos, sin = mht_tables(rng)
+        sets.append(mht_pairs(cos, sin) + [(SUM_THR(s), int(rng.integers(0, 300))) for s in range(3)])
+    first = [(ORBIT_LEN, orbit)] + sets[0] + [(COEF(s, eta, 0), int(rng.integers(0x300, 0x500)))
+                                               for s in range(3) for eta in range(10)]
+    lock = slots_for(first)
+    sc.__init__(sc.name, rng_seed, lock + 3 * orbit + 3)
+    sc.rng = rng
+    configure_at_lock(sc, first, lock)
+    sc.mark(lock)
+    sc.number(lock, orbit)
+    for k in range(lock, sc.slots):
+        et = pileup(rng, 0.3)
+        et[COLUMN_JET_CLEAR - 2 :] = 0
+        words = with_column_jets(pack(et), rng)
+        for (row, col), value in column_jet_cells(rng, 3 + 3 * int(rng.integers(0, 5))).items():
+            words[row, col] = value
+        if not lone_in_every_column(words):
+            raise ValueError(f"mht_swap: slot {k} leaves a core column without a lone tower")
+        sc.set_towers(k, words)
+
+    # Request a second set in the first orbit and hold it with swap_enable low at the next marker
+    held = lock + orbit
+    swapped = lock + 2 * orbit
+    clock = sc.writes(sc.clock(lock + 5), sets[1])
+    clock = sc.write(sc.free(clock), CTRL, SWAP_REQ)
+    if sc.events.locate(clock)[0] >= held:
+        raise ValueError("mht_swap: the second set does not fit before the held marker")
+    sc.swen(lock + 2, 0)
+    sc.swen(swapped - 1, 1)
+    sc.swen(swapped + 1, 0)
+    sc.mark(held)
+    sc.note(held, "marker with SWAP_REQ pending and swap_enable low: no swap")
+    sc.mark(swapped)
+    sc.note(swapped, "swap of the second set: crossing 0 and every later one use it")
+    sc.read(sc.clock(held, 5), STATUS)
+
+    # Write table entries around the busy window of the swap
+    marker = sc.clock(swapped)
+    probes = ((1, MHT_COS(5)), (10, MHT_SIN(9)), (49, MHT_SIN(10)), (60, MHT_COS(11)))
+    for offset, addr in probes:
+        sc.write(marker + offset, addr, int(rng.integers(0, 1 << 32)))
+    sc.reads(marker + 66, [addr for _, addr in probes])
+    sc.mark(swapped + orbit)
+    sc.note(swapped + orbit, "marker with no swap pending: the write after the busy window stays in the shadow copy")
+
+
+MHT_THRESHOLD = (200, 300, 400)
+
+
+def scenario_mht_threshold(sc, crossings):
+    # Eta bin 0 calibrates a lone tower to 2W, bin 1 to W and bin 9 to W/32
+    pairs = [(SUM_THR(s), MHT_THRESHOLD[s]) for s in range(3)]
+    pairs += [(COEF(s, 1, b), 0x200) for s in range(3) for b in range(8)]
+    pairs += [(COEF(s, 9, b), 0x010) for s in range(3) for b in range(8)]
+    rng = np.random.default_rng(SEEDS["mht_threshold"])
+    pairs += mht_pairs(*mht_tables(rng))
+    cases = []
+    # Place towers 5 rows or columns apart, so that no 9x9 window holds two
+    for s, threshold in enumerate(MHT_THRESHOLD):
+        cells = {(1, 6): threshold // 2, (6, 11): threshold - 1, (1, 16): threshold // 2 - 1, (6, 21): threshold}
+        cases.append((pack(towers_at(cells)), f"lone towers at ET {threshold} and {threshold - 1} in eta bins "
+                                              f"0 and 1, one LSB either side of SUM_THR[{s}]"))
+    et = towers_at({(1, 9): 100, (5, 15): 399, (20, 12): 300})
+    et[20, 18] = 1023
+    cases.append((pack(et), "a saturated lone tower above every SUM_THR"))
+    et = towers_at({(1, 9): 100, (5, 15): 399, (37, 12): 1023})
+    cases.append((pack(et), "a saturated lone tower in eta bin 9, calibrated to 32, below every SUM_THR"))
+    et = towers_at({(1, 9): 100})
+    block(et, 20, 14, 3, 3, 1000)
+    cases.append((pack(et), "a 3x3 block of 1000 whose calibrated ET overflows without a saturated tower"))
+    _directed(sc, SEEDS["mht_threshold"], cases, pairs)
+
+
+def scenario_mht_reset(sc, crossings):
+    orbit = 10
+    rng_seed = SEEDS["mht_reset"]
+    rng = np.random.default_rng(rng_seed)
+    first = [(ORBIT_LEN, orbit), (PU_CAP, 6)] + mht_pairs(*mht_tables(rng))
+    first += [(SUM_THR(s), 40 * s) for s in range(3)]
+    second = mht_pairs(*mht_tables(rng)) + [(SUM_THR(1), 150)]
+    lock = slots_for(first)
+    sc.__init__(sc.name, rng_seed, lock + 64)
+    sc.rng = rng
+    for k in range(lock, sc.slots):
+        words = with_column_jets(random_physics(rng), rng)
+        if k % 4 == 0:
+            words[10, 13] = 1023
+        sc.set_towers(k, words)
+
+    # Swap the tables in at the lock, then resync under traffic
+    configure_at_lock(sc, first, lock)
+    grid = sc.clock(lock)
+    grid_mark(sc, grid, "lock, tables swapped in")
+    sc.swen(lock + 2, 0)
+    resync_slot = lock + 14
+    sc.write(sc.clock(resync_slot, 3), CTRL, RESYNC)
+    sc.note(resync_slot, "RESYNC under traffic, the tables stay active")
+    relock = sc.clock(resync_slot) + RESYNC_IGNORE + 8
+    grid_mark(sc, relock, "relock after the resync")
+
+    # Reset in beat 9 of a frame and relock with the reset tables
+    reset = relock + 12 * 3 + FIRST_BEAT + 9
+    restart = grid_reset(sc, reset, 3, "reset in beat 9 of a frame, crossings in flight")
+    grid_mark(sc, restart, "relock in the first clock after reset, tables at their reset value")
+    clock = sc.reads(restart + 2, [MHT_COS(0), MHT_SIN(7), SUM_THR(1)])
+
+    # Request new tables, then resync so that the relocking marker swaps them in
+    clock = sc.writes(clock, second)
+    clock = sc.write(sc.free(clock), CTRL, SWAP_REQ)
+    clock = sc.write(sc.free(clock), CTRL, RESYNC)
+    resync_slot = sc.events.locate(clock)[0]
+    relock = sc.clock(resync_slot) + RESYNC_IGNORE + 17
+    slot = sc.events.locate(relock)[0]
+    sc.swen(slot - 1, 1)
+    grid_mark(sc, relock, "relock with the new tables swapped in")
+    if slot + 8 >= sc.slots:
+        raise ValueError("mht_reset: too few slots after the second relock")
+    align_end(sc, relock)
+
+
 SCENARIOS = {
     "basic": scenario_basic,
     "random": scenario_random,
@@ -2228,6 +2518,11 @@ SCENARIOS = {
     "calib_bins": scenario_calib_bins,
     "suspect_reach": scenario_suspect_reach,
     "register_read_edges": scenario_register_read_edges,
+    "mht_random": scenario_mht_random,
+    "mht_colsum": scenario_mht_colsum,
+    "mht_swap": scenario_mht_swap,
+    "mht_threshold": scenario_mht_threshold,
+    "mht_reset": scenario_mht_reset,
 }
 SEEDS = {name: number for number, name in enumerate(SCENARIOS, 1)}
 
@@ -2249,6 +2544,82 @@ CORNER_CASES = {
                       "bad CRC at x+h+3 does not flag", "saturated halo tower flags a core jet"],
     "swap_badcrc": ["swap on a crossing with a bad CRC"],
     "swap_enable": ["swap request held by swap_enable low"],
+}
+
+
+# Missing-HT cases confirmed in the model's output
+
+def counted_jets(model, index, s):
+    """Candidates of a live crossing and size, with whether SUM_THR counts them."""
+    jets = model.results[index][s]
+    config = model.configs[model.live[index].config]
+    return jets, jets[:, 3] >= config.sum_thr[s]
+
+
+def mht_flag(model, index, s):
+    return bool(int(model.out[index, 8, s]) >> 63)
+
+
+def confirm_mht_colsum(model):
+    problems = []
+    for s in range(3):
+        found = 0
+        for index, crossing in enumerate(model.live):
+            config = model.configs[crossing.config]
+            for c in np.flatnonzero(model.colsums[index, s] > 1 << 17):
+                if config.mht_cos_codes[c] == MHT_NEGATIVE_MOST and config.mht_sin_codes[c] == MHT_POSITIVE_MOST:
+                    found += 1
+        if found < len(MHT_COLSUM_COLUMNS):
+            problems.append(f"size {s}: {found} column sums above 2^17 under -2.0 and 2047/1024, "
+                            f"expected at least {len(MHT_COLSUM_COLUMNS)}")
+    return problems
+
+
+def confirm_mht_threshold(model):
+    problems = []
+    for s in range(3):
+        at = below = flag_counted = flag_clear = False
+        for index in range(len(model.live)):
+            jets, counted = counted_jets(model, index, s)
+            threshold = model.configs[model.live[index].config].sum_thr[s]
+            at |= bool((counted & (jets[:, 3] == threshold)).any())
+            below |= bool((jets[:, 3] == threshold - 1).any())
+            saturated = jets[:, 4] != 0
+            flag_counted |= bool((saturated & counted).any()) and mht_flag(model, index, s)
+            flag_clear |= bool((saturated & ~counted).any() and not (saturated & counted).any()
+                               and not mht_flag(model, index, s))
+        for name, seen in (("a jet exactly at SUM_THR", at), ("a jet one LSB below SUM_THR", below),
+                           ("the flag from a counted saturated jet", flag_counted),
+                           ("a saturated jet below SUM_THR with the flag clear", flag_clear)):
+            if not seen:
+                problems.append(f"size {s}: no crossing with {name}")
+    return problems
+
+
+def confirm_mht_swap(model):
+    columns = set(range(6, 22))
+    problems = []
+    pairs = [(index - 1, index) for index, crossing in enumerate(model.live)
+             if index and crossing.config != model.live[index - 1].config]
+    if not pairs:
+        return ["no crossing after the lock changes the configuration"]
+    for before, after in pairs:
+        old, new = (model.configs[model.live[i].config] for i in (before, after))
+        if model.live[after].xnum != 0 or model.live[before].xnum == 0:
+            problems.append(f"the configuration changes at crossing {model.live[after].xnum}, not at an orbit marker")
+        if old.mht_cos_codes == new.mht_cos_codes or old.mht_sin_codes == new.mht_sin_codes:
+            problems.append(f"the swap at crossing index {after} leaves a table unchanged")
+        for index in (before, after):
+            for s in range(3):
+                if set(model.results[index][s][:, 1].tolist()) != columns:
+                    problems.append(f"crossing index {index}, size {s}: a core column holds no jet")
+    return problems
+
+
+MHT_CASES = {
+    "mht_colsum": confirm_mht_colsum,
+    "mht_threshold": confirm_mht_threshold,
+    "mht_swap": confirm_mht_swap,
 }
 
 
@@ -2292,6 +2663,17 @@ def main():
     if args.scenario in CORNER_CASES and not corner_cases.confirm(args.out, CORNER_CASES[args.scenario]):
         print(f"gen_scenario: ERROR: {args.scenario} misses a corner case", flush=True)
         return 1
+
+    # Confirm the missing-HT cases in the model
+    if args.scenario in MHT_CASES:
+        print(f"gen_scenario: running the model on {args.out} for the missing-HT cases", flush=True)
+        model = sfj_model.Model(sfj_events.read(args.out), log=lambda text: None).run()
+        problems = MHT_CASES[args.scenario](model)
+        for text in problems:
+            print(f"gen_scenario: ERROR: {args.scenario}: {text}", flush=True)
+        if problems:
+            return 1
+        print(f"gen_scenario: missing-HT cases of {args.scenario} found in the model", flush=True)
     return 0
 
 

@@ -49,12 +49,22 @@ WRAP_DELAY = range(0, 3)
 RECIPROCAL = np.array([0] + [((1 << 27) // n + 1) // 2 for n in range(1, LANES + 1)], np.int64)
 
 # Registers
-ID_VALUE = 0x53464A01
+ID_VALUE = 0x53464A02
 ORBIT_LEN_RESET = 3564
 LATENCY_RESET = 0x0000FF00
 SPY_CTRL_MASK = 0x0FFF0073
 SPY_PLAY_MASK = 0x0FFF0077
 STATUS_LOCKED, STATUS_RESYNCING, STATUS_PENDING, STATUS_BUSY = 0, 1, 2, 3
+MHT_COS_FIRST = 0x0300
+MHT_SIN_FIRST = 0x0340
+MHT_ENTRY_MASK = 0xFFF
+
+# Missing HT in beats 8 (x and the saturated flag) and 9 (y)
+MHT_BITS = 33
+MHT_FIELD = (1 << MHT_BITS) - 1
+MHT_FLAG_BIT = 63
+MHT_X_BEAT = 8
+MHT_Y_BEAT = 9
 
 
 def shadow_layout():
@@ -69,6 +79,9 @@ def shadow_layout():
             layout[0x100 + 32 * s + 4 * e] = (0x1FFFF, 0x1FFFF)
     for w in range(35):
         layout[0x200 + 4 * w] = (0xFFFFFFFF, 0)
+    for c in range(CORE_COLS):
+        layout[MHT_COS_FIRST + 4 * c] = (MHT_ENTRY_MASK, 0)
+        layout[MHT_SIN_FIRST + 4 * c] = (MHT_ENTRY_MASK, 0)
     for i in range(240):
         layout[0x400 + 4 * i] = (0xFFF, 0x400)
     return layout
@@ -521,6 +534,16 @@ class Config:
         bits = np.array([(r[0x200 + 4 * w] >> b) & 1 for w in range(35) for b in range(32)], bool)
         self.mask = bits.reshape(ROWS, LANES)
         self.coef = np.array([r[0x400 + 4 * i] for i in range(240)], np.int64)
+        self.mht_cos_codes = [r[MHT_COS_FIRST + 4 * c] for c in range(CORE_COLS)]
+        self.mht_sin_codes = [r[MHT_SIN_FIRST + 4 * c] for c in range(CORE_COLS)]
+        self.mht_cos = signed_entries(self.mht_cos_codes)
+        self.mht_sin = signed_entries(self.mht_sin_codes)
+
+
+def signed_entries(codes):
+    """12-bit two's complement table entries as signed integers."""
+    codes = np.array(codes, np.int64) & MHT_ENTRY_MASK
+    return np.where(codes >= 1 << 11, codes - (1 << 12), codes)
 
 
 def merge_values(values):
@@ -1087,6 +1110,7 @@ class Model:
         self.badcrc = badcrc
         self.out = np.zeros((count, 12, 4), np.uint64)
         self.results = [None] * count
+        self.colsums = np.zeros((count, SIZES, CORE_COLS), np.int64)
         self.windows = {}
 
         configs = np.array([c.config for c in live], np.int64)
@@ -1210,6 +1234,18 @@ class Model:
                 counts = np.bincount(ci[calibrated >= config.cnt_thr[s][k]], minlength=n)
                 lane_word |= counts.astype(np.uint64) << np.uint64(32 + 8 * k)
             self.out[chunk, 1, s] = lane_word
+
+            # Sum the counted candidates by column for the missing HT
+            colsum = np.zeros((n, CORE_COLS), np.int64)
+            np.add.at(colsum, (ci[keep], x[keep] - CORE_FIRST), calibrated[keep])
+            self.colsums[chunk, s] = colsum
+            mht_x = -(colsum @ config.mht_cos)
+            mht_y = -(colsum @ config.mht_sin)
+            flagged = np.zeros(n, bool)
+            flagged[ci[keep & sat_flag]] = True
+            self.out[chunk, MHT_X_BEAT, s] = ((mht_x & MHT_FIELD).astype(np.uint64)
+                                              | flagged.astype(np.uint64) << np.uint64(MHT_FLAG_BIT))
+            self.out[chunk, MHT_Y_BEAT, s] = (mht_y & MHT_FIELD).astype(np.uint64)
 
             # Lists, best first, ties to the lower row then the lower column
             order = np.lexsort((x, row, -calibrated, ci))
@@ -1354,6 +1390,13 @@ class Model:
                     checked += 1
         self.checks["local maxima and lists by brute force (crossing and size)"] = checked
 
+    def check_mht(self):
+        import mht_check
+
+        configs = [self.configs[c.config] for c in self.live]
+        checked = mht_check.check(self.out, [[r[s] for s in range(SIZES)] for r in self.results], configs)
+        self.checks["missing HT against per-jet products (crossing)"] = checked
+
     # Output
 
     def write_expect(self, path, source):
@@ -1490,6 +1533,8 @@ def main():
     model.check_windows()
     print("model: checking local maxima and lists by brute force", flush=True)
     model.check_maxima()
+    print("model: checking missing HT against per-jet products", flush=True)
+    model.check_mht()
     for name, count in model.checks.items():
         print(f"model: check passed: {name}: {count}", flush=True)
 

@@ -449,9 +449,13 @@ module tb_out_monitor
     if (frame_beats[11][31:0] != crc)
       fail($sformatf("frame at %0d: CRC field %08h, CRC of beats 0 to 10 is %08h",
                      start, frame_beats[11][31:0], crc));
-    if (frame_beats[11][255:32] != 0 || frame_beats[8] != 0 || frame_beats[9] != 0
-        || frame_beats[10] != 0)
-      fail($sformatf("frame at %0d: beats 8 to 10 or unused bits of beat 11 are not zero", start));
+    if (frame_beats[11][255:32] != 0 || frame_beats[10] != 0)
+      fail($sformatf("frame at %0d: beat 10 or unused bits of beat 11 are not zero", start));
+    if (frame_beats[8][255:192] != 0 || frame_beats[9][255:192] != 0)
+      fail($sformatf("frame at %0d: lane 3 of beat 8 or 9 is not zero", start));
+    for (int size = 0; size < 3; size++)
+      if (frame_beats[8][64*size+33+:30] != 0 || frame_beats[9][64*size+33+:31] != 0)
+        fail($sformatf("frame at %0d: unused bits of the size %0d missing HT are not zero", start, size));
     if (frame_beats[0][63:12] != 0 || frame_beats[0][127:92] != 0
         || frame_beats[0][191:156] != 0 || frame_beats[0][255:220] != 0)
       fail($sformatf("frame at %0d: unused bits of beat 0 are not zero", start));
