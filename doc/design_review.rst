@@ -149,3 +149,73 @@ names the test or run that covers the case. Tests are those of
        episode, the relock in the first slot after the drain),
        ``reset_frame`` (``LATENCY`` reads, frames cut in each beat),
        ``chip_clean``
+
+Missing HT
+----------
+
+The missing-HT addition was checked in the same way against the whole
+design, before its RTL was written. Each fix is in :doc:`interface` and
+:doc:`microarchitecture`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - The first swap after reset loads ``MHT_COS`` = 1.0 in every column.
+       Crossing 3563 has one jet of ET 400 in column 21, which the
+       multipliers read last. The tokens of crossing 0 reach the unit 3
+       clocks after the last group of crossing 3563, while its products
+       are still being formed, so they use the new table and the block
+       sends -400 where the model gives 0. Every swap would mix two table
+       sets in one crossing.
+     - high
+     - ``sfj_mht`` loads its active tables in the clock that crossing 0's
+       column sums are copied for the vector sums, from the copied
+       token's swap bit. The swap busy window is still open in that
+       clock (M+42 against M+2 to M+49).
+     - ``mht_swap`` (jets in every column of the last crossing of the
+       orbit and of crossing 0), ``a_mht_load_while_busy``,
+       ``a_tables_at_swap``
+   * - With two multipliers per size the 32 products of a crossing take
+       16 clocks, so the copy of crossing n+1 overwrites columns 12 to 15
+       of crossing n before they are read, and the lag grows by 4 clocks
+       a crossing. Even with enough multipliers, beat 8 read from the
+       accumulators or the copy carries crossing n+1 by the time tx sends
+       it.
+     - high
+     - Four multipliers per size read two columns a clock and finish in 8
+       clocks. The sums and flags go to a result register that holds them
+       until tx has read beats 8 and 9.
+     - ``full_occupancy`` (a jet in every core column of every crossing,
+       10,000 crossings), ``a_copy_read_out``, ``a_result_held``,
+       ``a_mht_crossing``
+   * - Column sums reach 229,362, so bit 17 is a value bit. Towers of 1023
+       at rows 3k in columns 20 to 22 with ``PU_CAP`` 0 and a calibration
+       of 2.0 give column 20 a sum of 171,864, which a signed 18 x 12
+       multiply reads as -90,280, so the block would send +90,280 instead
+       of -171,864.
+     - medium
+     - Column sums are zero-extended to 19 bits before the signed product.
+     - ``mht_colsum`` (coefficients -2.0 and 2047/1024), the model's
+       independent NumPy check
+   * - The saturated flag in beat 8 is set from reset with the tables at
+       zero, so every frame with a saturated jet differs from revision 1,
+       and "reads zero until loaded" holds only for MHTx and MHTy.
+     - low
+     - The specification states that the flag is sent from reset, and
+       the expected frames are generated again.
+     - ``core_halo``, ``calib_bins``, ``compact_jet`` and ``lone_tower``
+       with the tables at their reset values, ``mht_threshold``
+   * - Four instances each hold an exact MHTx of -0.5 LSB. Each rounds to
+       0, so their sum is 0, while one rounding of the exact total gives
+       -2. Four rounded parts differ from one rounding by up to 2 LSB.
+     - low
+     - Each instance sends its exact sums with 10 fraction bits in 33-bit
+       fields, and the later merge of the instances rounds once.
+     - ``chip_mht`` (the two instances' vectors, with fraction bits, add
+       up exactly to the sum over both cores), the model's independent
+       NumPy check
