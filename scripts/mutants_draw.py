@@ -33,9 +33,10 @@ PREFERRED_TESTS = {
     "sfj_sort": "random",
     "sfj_tx": "basic",
     "sfj_csr": "registers",
+    "sfj_mht": "mht_random",
 }
 
-# Share of the 30 mutants per unit, as (control, data)
+# Share of the 32 mutants per unit, as (control, data)
 SHARES = {
     "sfj_rx": (2, 1),
     "sfj_ttc": (1, 1),
@@ -49,6 +50,7 @@ SHARES = {
     "sfj_sort": (2, 1),
     "sfj_tx": (1, 1),
     "sfj_csr": (2, 1),
+    "sfj_mht": (1, 1),
 }
 
 SKIP_START = re.compile(
