@@ -587,15 +587,16 @@ requires at every pair merge that the jet with the lower η, then the lower
 φ, is listed wherever its tied partner is. ``a_list_sorted`` of
 ``sfj_sort_merge_chk`` checks the order within the list.
 
-Every point applies to every size except the seed gate across a row-group
-boundary. With 5x5 windows the clipped edge rows (0, 1, 38 and 39) have no neighbour
-outside their own row group, so that point is written once for 7x7 and
-once for 9x9 in ``sfj_lmax_cov`` itself. The spacing rule of the local maxima
-allows 12 candidates in one group at each size (two rows three apart, six
-columns three apart, with seeds that leave the empty positions out), the
-windows of every size are clipped at both η edges, and the suspect reach
-of 9x9 (columns x-6 to x+6) still leaves a core column with a lane just
-outside it on each side.
+Every point applies to every size except two. The missing-HT tables are
+shared by the sizes, so their swap is one point of ``sfj_mht_cov``. With
+5x5 windows the clipped edge rows (0, 1, 38 and 39) have no neighbour
+outside their own row group, so the seed gate across a row-group boundary
+is written once for 7x7 and once for 9x9 in ``sfj_lmax_cov`` itself. The
+spacing rule of the local maxima allows 12 candidates in one group at each
+size (two rows three apart, six columns three apart, with seeds that leave
+the empty positions out), the windows of every size are clipped at both η
+edges, and the suspect reach of 9x9 (columns x-6 to x+6) still leaves a
+core column with a lane just outside it on each side.
 
 ================================================= ======================================================================================================================================== =============================================
 Point                                             Reached when                                                                                                                             Test that hits it
@@ -648,6 +649,12 @@ Point                                             Reached when                  
 ``sfj_tx_cov`` ``c_swap_badcrc``                  A crossing that swaps in the new configuration has a bad CRC                                                                             ``swap_badcrc``
 ``sfj_ttc_cov`` ``c_swap_req_disabled``           ``SWAP_REQ`` acts while ``swap_enable`` is low                                                                                           ``eta_edge``
 ``sfj_ttc_cov`` ``c_swap_held``                   An orbit marker arrives with a swap pending and ``swap_enable`` low                                                                      ``swap_enable``
+``sfj_mht_cov`` ``c_all_columns``                 Every core column holds a counted jet of the size in one crossing                                                                        ``mht_swap``
+``sfj_mht_cov`` ``c_coef_min``                    A non-zero column sum is multiplied by a table entry of -2.0 (``0x800``)                                                                 ``mht_random``, ``mht_colsum``
+``sfj_mht_cov`` ``c_coef_max``                    The same with an entry of 2047/1024 (``0x7FF``)                                                                                          ``mht_random``, ``mht_colsum``
+``sfj_mht_cov`` ``c_colsum_high``                 A column sum above 2^17 in a finished crossing                                                                                           ``mht_colsum``
+``sfj_mht_cov`` ``c_saturated``                   A missing-HT result is stored with the saturated flag                                                                                    ``mht_threshold``
+``sfj_mht_cov`` ``c_table_swap``                  A swap loads missing-HT tables that differ from the active ones                                                                          ``mht_swap``
 ================================================= ======================================================================================================================================== =============================================
 
 Targets
@@ -1196,7 +1203,7 @@ Range                            Where   Reason
 ================================ ======= ===================================================
 ``sfj_rx_crc.v`` 20 to 63        data    ``crc_word``, ``data_taps`` and ``state_taps`` only set
                                          parameters, so they run at elaboration
-``sfj_tx.v`` 114 to 126          data    ``crc_rows`` only sets ``CRC_ROWS``, so it runs at
+``sfj_tx.v`` 127 to 139          data    ``crc_rows`` only sets ``CRC_ROWS``, so it runs at
                                          elaboration
 ``sfj_lmax_size.v`` 40 to 139    build   The index functions take only generate constants.
                                          With counters in them, Verilator calls them in every
@@ -1290,8 +1297,12 @@ fixed list of operators. The table is committed before any run. A row
 leaves it only when its mutant does not build or its line is gone, and a
 later draw only adds rows.
 
+Each unit has a share of two or three faults, split into control and data
+faults. The missing-HT unit ``sfj_mht`` has one of each, and its faults are
+checked by ``mht_random``.
+
 ``scripts/mutants_run.py`` runs the rows of the units listed in
-``dv/mutants/units_enabled.txt``, which now lists all twelve units. It copies
+``dv/mutants/units_enabled.txt``, which now lists all thirteen units. It copies
 ``rtl`` for each mutant, replaces the line (found by its exact text when it
 has moved), and runs the row's test in the four-state simulator. A mutant is
 killed when the test fails, which includes a failed assertion of the bound
@@ -1391,3 +1402,19 @@ beat enable, so the line of ``m026`` is gone and the row left the table.
 The rows of ``sfj_cal`` and ``sfj_tx`` were then run on their own in the
 four-state simulator: ``m021``, ``m032`` and ``m038`` were killed and
 ``m027`` was not run (waived).
+
+``m039`` and ``m040`` of ``sfj_mht`` were drawn by
+``scripts/mutants_draw.py`` when the unit got its share, and the rows were
+run on their own in the four-state simulator. Both were killed by
+``mht_random``, whose frames differed in beats 8 and 9 and in the CRC:
+
+======== ============================= ============================================ ==================
+Mutant   Line                          Behaviour that the fault changes             Outcome
+======== ============================= ============================================ ==================
+``m039`` ``sfj_mht.v`` vector sum      The vector sums load only outside the        Killed
+         enable                        product clocks, so a result holds the last
+                                       pair added to a stale sum
+``m040`` ``sfj_mht.v`` lowest set bit  No jet is the lowest match of its column,    Killed
+                                       so two jets of one column in a group are
+                                       ORed instead of added
+======== ============================= ============================================ ==================
