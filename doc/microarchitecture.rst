@@ -94,14 +94,22 @@ its slot, the clock it would reach with one group a clock, and while group
 2k passes the list still holds the one after group 2k-1 (empty while group
 0 passes). Only the list after group 9 leaves the block.
 
+rx also presents the raw aligned stream on its spy port: beat k of crossing
+n (header k = 0, data 1 to 10, trailer 11) at P+9+k. The per-crossing lane
+error flags leave rx with ``m_flags_valid`` high for one clock at P+21,
+with the crossing number. During playback the register block drives beat k
+of the replayed crossing on ``m_play_data`` with ``m_play_valid`` high in
+P+8+k, and the receivers take it in place of every deskewed lane word.
+
 Missing HT
 ~~~~~~~~~~
 
 ``sfj_mht`` reads the output register of ``sfj_cal``, as the tx sums do.
 For every group it compares each jet with the active ``SUM_THR`` of its
-size and marks it in the match vector of its column (P+30+s), picks the
-lowest and the other counted jet of each column (P+31+s), and adds both
-into that column's 18-bit sum (P+32+s). The column sums and the saturated
+size, marks it in the match vector of its column and finds the lowest
+counted jet of each column (P+30+s), picks the ET of that jet and of the
+other counted jet (P+31+s), and adds both into that column's 18-bit sum
+(P+32+s). The column sums and the saturated
 flags restart at group 0, decoded from the token a clock ahead. A group
 must hold at most two counted jets of a size in one column, because the
 pick adds only two.
@@ -125,13 +133,6 @@ set, not with its first token. The products of the crossing before then
 still use the old tables, and no crossing mixes two table sets. The shadow
 tables are sampled in P+42 of the swapping crossing, while
 ``STATUS.SWAP_BUSY`` refuses shadow writes.
-
-rx also presents the raw aligned stream on its spy port: beat k of crossing
-n (header k = 0, data 1 to 10, trailer 11) at P+9+k. The per-crossing lane
-error flags leave rx with ``m_flags_valid`` high for one clock at P+21,
-with the crossing number. During playback the register block drives beat k
-of the replayed crossing on ``m_play_data`` with ``m_play_valid`` high in
-P+8+k, and the receivers take it in place of every deskewed lane word.
 
 APB timing
 ----------

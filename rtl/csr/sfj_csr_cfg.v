@@ -205,6 +205,23 @@ module sfj_csr_cfg (
     end
   end
 
+  // Select the missing-HT table word by the low nibble alone
+  // The tables join the read word as one word, not as 32 selects. With a
+  // select per word, the low bits of the read word missed the clock behind
+  // the coefficient page decode.
+  reg [MHT_W-1:0] mht_cos_word;
+  reg [MHT_W-1:0] mht_sin_word;
+  always @* begin
+    mht_cos_word = {MHT_W{1'b0}};
+    mht_sin_word = {MHT_W{1'b0}};
+    for (index = 0; index < MHT_COLS; index = index + 1) begin
+      mht_cos_word = mht_cos_word | ({MHT_W{index_low[index]}} & mht_cos_reg[MHT_W*index+:MHT_W]);
+      mht_sin_word = mht_sin_word | ({MHT_W{index_low[index]}} & mht_sin_reg[MHT_W*index+:MHT_W]);
+    end
+  end
+
+  wire [MHT_W-1:0] mht_word = s_word_addr[4] ? mht_sin_word : mht_cos_word;
+
   // Read the addressed register in the decision clock
   // The selects are exclusive, so the words are ORed rather than prioritized.
   always @* begin
@@ -230,11 +247,7 @@ module sfj_csr_cfg (
       m_rdata = m_rdata |
                 ({32{coef_sel_next[index]}} & {{(32 - COEF_W) {1'b0}}, coef_reg[COEF_W*index+:COEF_W]});
     end
-    for (index = 0; index < MHT_COLS; index = index + 1) begin
-      m_rdata = m_rdata |
-                ({32{mht_cos_sel_next[index]}} & {{(32 - MHT_W) {1'b0}}, mht_cos_reg[MHT_W*index+:MHT_W]}) |
-                ({32{mht_sin_sel_next[index]}} & {{(32 - MHT_W) {1'b0}}, mht_sin_reg[MHT_W*index+:MHT_W]});
-    end
+    m_rdata = m_rdata | ({32{mht_hit}} & {{(32 - MHT_W) {1'b0}}, mht_word});
   end
 
   // Write the addressed register, bytes under their strobes

@@ -50,6 +50,7 @@ module sfj_mht (
   // Column sums
   reg  [              TW-1:0] select_tok_reg;
   reg  [   NS*COLS*NSLOT-1:0] match_reg;
+  reg  [   NS*COLS*NSLOT-1:0] low_reg;
   reg  [    NS*NSLOT*ETW-1:0] et_reg;
   reg  [              NS-1:0] select_sat_reg;
   reg  [              TW-1:0] pick_tok_reg;
@@ -127,6 +128,32 @@ module sfj_mht (
     end
   endfunction
 
+  // Compare with a parallel prefix carry
+  // The carry out of first + ~second + 1 is set when first is at least
+  // second. A plain comparison maps to a ripple chain as an addition does.
+  function automatic at_least;
+    input [ETW-1:0] first;
+    input [ETW-1:0] second;
+    integer distance;
+    integer bit_index;
+    reg [ETW-1:0] carry_generate;
+    reg [ETW-1:0] carry_propagate;
+    begin
+      carry_generate = first & ~second;
+      carry_propagate = ~(first ^ second);
+      carry_generate[0] = carry_generate[0] | carry_propagate[0];
+      for (distance = 1; distance < ETW; distance = distance * 2) begin
+        for (bit_index = ETW - 1; bit_index >= distance; bit_index = bit_index - 1) begin
+          carry_generate[bit_index] = carry_generate[bit_index] |
+              (carry_propagate[bit_index] & carry_generate[bit_index-distance]);
+          carry_propagate[bit_index] = carry_propagate[bit_index] &
+              carry_propagate[bit_index-distance];
+        end
+      end
+      at_least = carry_generate[ETW-1];
+    end
+  endfunction
+
   // Find the lowest set bit with a parallel prefix OR
   function automatic [NSLOT-1:0] lowest_one;
     input [NSLOT-1:0] bits;
@@ -157,37 +184,45 @@ module sfj_mht (
     end
   end
 
-  // Mark the counted jets of each column
+  // Mark the counted jets of each column and the lowest of them
   // A jet counts only beside a group token, so that the jets of slots
-  // without a group, unknown after a reset, never reach the sums.
+  // without a group, unknown after a reset, never reach the sums. The
+  // lowest match is found here, because the pick behind it fans each one-hot
+  // line out to a whole ET and missed the clock with the search in front.
   genvar s;
   genvar i;
   genvar c;
   generate
     for (s = 0; s < NS; s = s + 1) begin : g_select
-      wire [NSLOT-1:0] counted;
-      wire [NSLOT-1:0] sat;
+      wire [     NSLOT-1:0] counted;
+      wire [     NSLOT-1:0] sat;
+      wire [COLS*NSLOT-1:0] match;
 
       for (i = 0; i < NSLOT; i = i + 1) begin : g_jet
         wire [ JW-1:0] jet;
         wire [ETW-1:0] et;
-        wire [  ETW:0] diff;
+        wire           passed;
         assign jet = s_cal_jet[(s*NSLOT+i)*JW+:JW];
         assign et = jet[`SFJ_JET_ETF];
-        assign diff = {1'b0, et} - {1'b0, sum_thr_reg[s*ETW+:ETW]};
+        assign passed = at_least(et, sum_thr_reg[s*ETW+:ETW]);
 
-        assign counted[i] = s_cal_tok[`SFJ_TOK_GVALID] & jet[`SFJ_JET_VALID] & ~diff[ETW];
+        assign counted[i] = s_cal_tok[`SFJ_TOK_GVALID] & jet[`SFJ_JET_VALID] & passed;
         assign sat[i] = counted[i] & jet[`SFJ_JET_SAT];
 
         for (c = 0; c < COLS; c = c + 1) begin : g_col
           localparam integer COLUMN = CORE_FIRST + c;
-          always @(posedge clk) begin
-            match_reg[(s*COLS+c)*NSLOT+i] <= counted[i] & (jet[`SFJ_JET_COL] == COLUMN[COL_W-1:0]);
-          end
+          assign match[c*NSLOT+i] = counted[i] & (jet[`SFJ_JET_COL] == COLUMN[COL_W-1:0]);
         end
 
         always @(posedge clk) begin
           et_reg[(s*NSLOT+i)*ETW+:ETW] <= et;
+        end
+      end
+
+      for (c = 0; c < COLS; c = c + 1) begin : g_mark
+        always @(posedge clk) begin
+          match_reg[(s*COLS+c)*NSLOT+:NSLOT] <= match[c*NSLOT+:NSLOT];
+          low_reg[(s*COLS+c)*NSLOT+:NSLOT]   <= lowest_one(match[c*NSLOT+:NSLOT]);
         end
       end
 
@@ -210,7 +245,7 @@ module sfj_mht (
         reg  [  ETW-1:0] first_et;
         reg  [  ETW-1:0] second_et;
         assign match = match_reg[(s*COLS+c)*NSLOT+:NSLOT];
-        assign low   = lowest_one(match);
+        assign low   = low_reg[(s*COLS+c)*NSLOT+:NSLOT];
         assign rest  = match & ~low;
 
         always @* begin : pick
