@@ -1244,30 +1244,31 @@ Results
 ~~~~~~~
 
 Measured by ``make coverage`` in the CI run recorded in the README, from
-the data of the 42 ``tb_top`` runs of ``make test``.
+the data of the 48 ``tb_top`` runs of ``make test``.
 
 ========== ================ ================
 Unit       Lines            Branches
 ========== ================ ================
 sfj_cal    31 of 31         12 of 12
 sfj_cond   6 of 6           14 of 14
-sfj_csr    122 of 122       104 of 104
+sfj_csr    127 of 127       118 of 118
 sfj_lbuf   5 of 5           10 of 10
 sfj_lmax   9 of 9           8 of 8
+sfj_mht    42 of 42         30 of 30
 sfj_pu     66 of 66         14 of 14
 sfj_rx     27 of 27         54 of 54
 sfj_sat    8 of 8           8 of 8
 sfj_sort   31 of 31         20 of 20
 sfj_ttc    29 of 29         76 of 76
-sfj_tx     42 of 44         34 of 34
+sfj_tx     46 of 48         34 of 34
 sfj_win    6 of 6           2 of 2
-Total      382 of 384       356 of 356
+Total      433 of 435       400 of 400
            (99.5%)          (100.0%)
 ========== ================ ================
 
 The two lines of ``sfj_tx`` without a hit are the loop of ``crc_rows``, a
-function that builds the CRC matrix from a constant. All 174 cover points
-were hit: the 40 of the testbench and the 134 of the datapath checkers.
+function that builds the CRC matrix from a constant. All 190 cover points
+were hit: the 40 of the testbench and the 150 of the datapath checkers.
 
 Mutation testing
 ----------------
@@ -1386,8 +1387,9 @@ permitted waivers. It takes about 4 minutes of CPU time. You run it with:
 Results
 ~~~~~~~
 
-``make mutants`` in the CI run recorded in the README killed all 29
-mutants that it runs, in the four-state simulator. ``m027`` was not run
+``make mutants`` in the CI run recorded in the README killed all 31
+mutants that it runs, in the four-state simulator, ``m039`` and ``m040`` of
+``sfj_mht`` among them. ``m027`` was not run
 (waived). Six rows left the table because the RTL no longer holds their
 line: ``m022`` and ``m024`` (the calibration bin and the merge restart were
 rewritten), ``m016`` and ``m018`` (the pileup prefix restart became a

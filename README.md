@@ -5,16 +5,21 @@ trigger towers. Twenty-eight lanes deliver one frame per bunch crossing, a
 crossing every 12 clocks at 480 MHz. The block builds summed-area tables of
 the tower energies, finds asymmetric local maxima of 5×5, 7×7 and 9×9
 windows, subtracts pileup, calibrates, and sends the twelve leading jets of
-each size in a 12-beat output frame a constant 39 clocks after the
-crossing's nominal trailer. It has no back-pressure anywhere.
+each size, with per-size sums, counts and missing-HT vectors, in a 12-beat
+output frame a constant 39 clocks after the crossing's nominal trailer. It
+has no back-pressure anywhere.
 
-This is release 1.0 of the block, revision 1 in the low byte of its `ID`
-register. The figures below were measured on the released RTL.
+Release 1.0 is revision 1 in the low byte of the `ID` register and is
+tagged `v1.0`. This RTL is revision 2, which adds the missing-HT vector
+sum of each size and its two column tables. The figures below were
+measured on this RTL, and those of release 1.0 are kept in their own
+section further down.
 
 ```
  lanes[28] -> rx -> cond -> sat -> lbuf -> win -> lmax -> compact -> pu -> cal -> merge -> tx -> out[4]
-                     |                                             ^                     |
-                     +------------- pu density (row means) --------+                     +-> sums, counts
+                     |                                             ^        |            |
+                     +------------- pu density (row means) --------+        |            +-> sums, counts
+                                                                            +-> mht (missing HT) -> tx
  orbit ----> ttc (phase, crossing number, tokens, swap, latency)
  APB <-----> csr (registers, shadow configuration, counters, spy and playback)
 ```
@@ -35,6 +40,10 @@ register. The figures below were measured on the released RTL.
 - Bitonic sort of every row group and a running top-12 merge per size,
   per-size ET sums and counts at four thresholds, suspect flags, an output
   CRC-32 at 256 bits a clock.
+- Missing HT per size: the calibrated ET of the counted jets summed by
+  core column, multiplied by programmable cosine and sine tables and sent
+  as exact 33-bit vectors with a saturated flag, so that the vectors of
+  several instances add up exactly.
 - APB4 registers with double-buffered configuration that swaps at an orbit
   marker under a common `swap_enable` input, per-lane error counters,
   latency measurement, and an 8-crossing spy of input and output with
@@ -50,10 +59,10 @@ The interface, every register and the bit-exact arithmetic are specified in
 |---|---|---|---|
 | Latency, nominal trailer to beat 0 | 39 clocks on every one of 10,006 frames, none lost | constant, at most 40 | `make test` (`full_occupancy`) |
 | Calibrated ET against double precision | 100% of 215,232 jets within 1 LSB, largest difference 0.524 LSB | 99.9% within 1 LSB, all within 2 LSB | `make accuracy` after `make test` |
-| Whole instance at 480 MHz, slow ASAP7 corner | worst slack +11.1 ps, no failing endpoint; 710,631 cells; two runs on the same RTL agree; the layout estimate of synthesis meets the clock with 59 ps to spare | no negative slack | `make synth` |
+| Whole instance at 480 MHz, slow ASAP7 corner | worst slack +59.9 ps, no failing endpoint; 761,693 cells; two runs on the same RTL agree; the layout estimate of synthesis meets the clock with 10 ps to spare | no negative slack | `make synth` |
 | Synthesized netlist from X | `basic` passes, 18 frames and 3 responses match, every control output known on all 298 clocks after reset | one top-level test passes, control outputs known after reset | `make gatesim` after `make synth` |
-| Line and branch coverage of the RTL, cover points | 383 of 385 lines, 364 of 364 branches, 174 of 174 cover points (134 of them in the datapath checkers) | 90%, every cover point hit | `make coverage` |
-| Layout of every unit, slow and fast corner | all 13 units pass: every net routed, no router DRC or antenna violation, no negative setup or hold slack, routed netlist proved equal to its RTL (table below) | every net routed, no violation, no negative slack, equivalent | `make pnr PNR_UNITS=...` |
+| Line and branch coverage of the RTL, cover points | 433 of 435 lines, 400 of 400 branches, 190 of 190 cover points (150 of them in the datapath checkers) | 90%, every cover point hit | `make coverage` |
+| Layout of every unit, slow and fast corner | all 14 units pass: every net routed, no router DRC or antenna violation, no negative setup or hold slack, routed netlist proved equal to its RTL (table below) | every net routed, no violation, no negative slack, equivalent | `make pnr PNR_UNITS=...` |
 
 The layout runs each took one unit on 2 threads of a shared machine
 (`sfj_csr` on 3). Slacks are in ps at the slow (WC) and fast (BC) corner.
@@ -71,8 +80,9 @@ The layout runs each took one unit on 2 threads of a shared machine
 | `sfj_pu` | 81,954 | 128 x 128 | +620.2 / +1,158.2 | +42.4 / +7.8 | `make pnr PNR_UNITS=sfj_pu` |
 | `sfj_cal` | 144,541 | 180 x 180 | +712.3 / +1,163.7 | +40.1 / +8.7 | `make pnr PNR_UNITS=sfj_cal` |
 | `sfj_sort_merge` | 101,999 | 156 x 156 | +805.5 / +1,187.4 | +39.8 / +7.2 | `make pnr PNR_UNITS=sfj_sort_merge` |
-| `sfj_tx` | 24,677 | 75.1 x 75.1 | +712.6 / +1,220.8 | +19.7 / +10.0 | `make pnr PNR_UNITS=sfj_tx` |
-| `sfj_csr` (25 spy macros) | 78,391 | 185 x 185 | +598.8 / +811.2 | +50.3 / +11.2 | `make pnr PNR_UNITS=sfj_csr` |
+| `sfj_mht` | 56,103 | 116 x 116 | +839.3 / +1,208.1 | +42.3 / +10.3 | `make pnr PNR_UNITS=sfj_mht` |
+| `sfj_tx` | 25,458 | 75.4 x 75.4 | +731.7 / +1,265.0 | +26.9 / +12.7 | `make pnr PNR_UNITS=sfj_tx` |
+| `sfj_csr` (25 spy macros) | 79,156 | 187 x 187 | +668.0 / +891.8 | +47.1 / +10.5 | `make pnr PNR_UNITS=sfj_csr` |
 
 The largest unit, `sfj_lmax`, took 37 minutes from synthesis to the
 equivalence proof (27 minutes of layout flow, 2.6 GB at most). About a
@@ -82,6 +92,23 @@ that made them, are in [tools/README.rst](tools/README.rst).
 
 Known issues, unmet targets and gaps in the checks are listed, one a line
 with its reason, in [dv/tests/known_issues.txt](dv/tests/known_issues.txt).
+
+## Release 1.0
+
+Release 1.0 (tag `v1.0`) is the block without missing HT. Every unit but
+`sfj_csr` and `sfj_tx` was laid out from the same RTL as in the table
+above. These figures were measured on the release 1.0 RTL.
+
+| Figure | Result | Target | Measured by |
+|---|---|---|---|
+| Latency, nominal trailer to beat 0 | 39 clocks on every one of 10,006 frames, none lost | constant, at most 40 | `make test` (`full_occupancy`) |
+| Calibrated ET against double precision | 100% of 215,232 jets within 1 LSB, largest difference 0.524 LSB | 99.9% within 1 LSB, all within 2 LSB | `make accuracy` after `make test` |
+| Whole instance at 480 MHz, slow ASAP7 corner | worst slack +11.1 ps, no failing endpoint; 710,631 cells; two runs on the same RTL agree; the layout estimate of synthesis meets the clock with 59 ps to spare | no negative slack | `make synth` |
+| Synthesized netlist from X | `basic` passes, 18 frames and 3 responses match, every control output known on all 298 clocks after reset | one top-level test passes, control outputs known after reset | `make gatesim` after `make synth` |
+| Line and branch coverage of the RTL, cover points | 383 of 385 lines, 364 of 364 branches, 174 of 174 cover points (134 of them in the datapath checkers) | 90%, every cover point hit | `make coverage` |
+| Layout of `sfj_csr` | 78,391 cells, 185 x 185 um, setup +598.8 / +811.2 ps, hold +50.3 / +11.2 ps, routed netlist proved equal | every net routed, no violation, no negative slack, equivalent | `make pnr PNR_UNITS=sfj_csr` |
+| Layout of `sfj_tx` | 24,677 cells, 75.1 x 75.1 um, setup +712.6 / +1,220.8 ps, hold +19.7 / +10.0 ps, routed netlist proved equal | every net routed, no violation, no negative slack, equivalent | `make pnr PNR_UNITS=sfj_tx` |
+| CI time in a fresh clone on 8 cores | 1,130 s for all six targets: 95 test runs, 29 mutants killed and m027 waived, 20 proofs and 9 deliberate test bugs | half an hour, at most 45 minutes | `.ci/run` |
 
 ## Running the checks
 
@@ -131,14 +158,15 @@ test when you ask for both.
   unit by unit from one config (`syn/config.mk`) and one SDC
   (`syn/constraints.sdc`), because the instance is far past 40,000 cells.
 
-In a fresh clone of release 1.0 on 8 cores, with an empty `HOME`, `.ci/run`
-passed all six targets in 1,130 s, within the half-hour aim: 95 test runs,
-29 mutants killed and one waived (m027, with its reason in the table), 20
-proofs and 9 deliberate test bugs. The longest lane was `make test`
-(1,128 s). In it the Verilator build of `tb_top` with coverage counters
-took 794 s beside the other lanes, which run at a lower priority, and the
-longest run, `counters_saturate` in Verilator, took 333 s. `make formal`
-took 777 s and `make lint` 604 s in their lanes. The test runner stops a Verilator build after an
+In a fresh clone on 8 cores, with an empty `HOME`, `.ci/run` passed all
+six targets in 1,196 s, within the half-hour aim: 106 test runs, 31 mutants
+killed and one waived (m027, with its reason in the table), 20 proofs and 9
+deliberate test bugs. The longest lane was `make test` (1,195 s). In it the
+Verilator build of `tb_top` with coverage counters took 844 s beside the
+other lanes, which run at a lower priority, and the longest run,
+`counters_saturate` in Verilator, took 350 s. `make formal` took 831 s and
+`make lint` 665 s in their lanes. Release 1.0 passed the same way in
+1,130 s. The test runner stops a Verilator build after an
 hour and a run at the limit of its line in the test list.
 
 Which tool runs each step, with versions and commands, is in
