@@ -622,3 +622,320 @@ playing
 ``SWAP_REQ`` while a swap is pending            No further effect
 Orbit marker during resync drain                Ignored, not counted
 =============================================== =========================================
+
+Merger of four instances
+------------------------
+
+``sfj_merge`` is a companion block with its own top level. It takes the
+output frames of four instances and sends one frame for the whole region of
+64 core columns by 40 rows: the twelve leading jets of each size over the
+four cores, the summed ET sums, counts and missing-HT vectors, rounded once,
+and the error flags of every instance. It runs on the instances' clock, has
+no timing counter of its own, never applies back-pressure and sends each
+merged frame a constant 16 clocks after the frames that it merges.
+
+The conventions of this page hold for the merger too: a clock is named by
+the rising edge that ends it, the reset is synchronous and active low,
+every output leaves from a register, and the APB port follows the rules of
+`Registers`_.
+
+Merger ports
+~~~~~~~~~~~~
+
+==================== ====== ===== ===============================================
+Port                 Width  Dir   Description
+==================== ====== ===== ===============================================
+``clk``              1      in    480 MHz clock, shared with the instances
+``rst_n``            1      in    Synchronous reset, active low
+``s_in_data``        1024   in    Output beats of the four instances; port p at
+                                  bits ``256*p+255 : 256*p``
+``s_in_valid``       4      in    ``m_out_valid`` of instance p in bit p
+``s_in_first``       4      in    ``m_out_first`` of instance p in bit p
+``m_out_data``       256    out   Merged beat; lane l at bits ``64*l+63 : 64*l``
+``m_out_valid``      1      out   High for the 12 beats of every merged frame
+``m_out_first``      1      out   High on beat 0 of every merged frame
+``s_apb_psel``       1      in    APB4 select
+``s_apb_penable``    1      in    APB4 enable
+``s_apb_pwrite``     1      in    APB4 write
+``s_apb_paddr``      16     in    APB4 byte address; bits 1:0 are ignored
+``s_apb_pwdata``     32     in    APB4 write data
+``s_apb_pstrb``      4      in    APB4 write strobes
+``s_apb_pprot``      3      in    APB4 protection, ignored
+``s_apb_pready``     1      out   APB4 ready
+``s_apb_prdata``     32     out   APB4 read data
+``s_apb_pslverr``    1      out   APB4 error
+==================== ====== ===== ===============================================
+
+Port p always stands for global columns 16p to 16p+15, which are the sector
+columns 6 to 21 of the instance that drives it. Connect instance p's
+``m_out_data``, ``m_out_valid`` and ``m_out_first`` to port p directly.
+
+Delayed streams
+~~~~~~~~~~~~~~~
+
+Each port has a ``DELAY`` register d (0 to 7, reset 0). The merger works on
+the delayed stream of each port: the delayed word of port p in clock t is
+the word (data, valid and first) that was on the port's pins in clock
+t - d. A ``DELAY`` write that completes in clock c applies to the delayed
+words of clock c and later, so a change in mid-traffic can repeat or skip up
+to 7 words of that port. A word on the pins in a clock in which ``rst_n`` is
+low, or before the last reset, delays to a word with valid and first low.
+
+The instances share the clock and have the same constant latency, so when
+they share one orbit marker their frames start in the same clock and every
+``DELAY`` stays 0. When one instance's links are longer and its orbit marker
+is delayed by k clocks, set the ``DELAY`` of the other three ports to k. The
+``OFFSET`` registers report the value that a port lacks.
+
+A port presents beat 0 in clock t when its delayed word of clock t has valid
+and first high.
+
+Slots
+~~~~~
+
+The merger is idle or inside a slot of 12 clocks. A slot starts in clock S
+when at least one port presents beat 0 in S and the merger is idle in S or
+S is exactly 12 clocks after the start of the current slot. When no port
+presents beat 0 twelve clocks after a slot start, the merger is idle from
+that clock on and starts the next slot in any later clock in which a port
+presents beat 0. Slots, and so merged frames, are back to back when the
+input frames are.
+
+Within the slot that starts in S:
+
+* A port that presents beat 0 in S is present. Every other port is absent
+  for the whole slot, whatever it sends later in it.
+* Beat b (0 to 11) of a present port is its delayed word of clock S+b. A
+  word with valid low is taken as all zero.
+* A port that presents beat 0 in S+j, j from 1 to 11, has that beat 0
+  ignored, and j is kept as the port's offset (the last one, if there are
+  several). For a present port the word is still taken as its beat j, and
+  the first bit has no other effect.
+
+Crossing vote
+~~~~~~~~~~~~~
+
+The crossing number of a present port is bits 11:0 of lane 0 of its beat 0.
+The merged crossing number is the one carried by the most present ports. On
+a tie it is the number carried by the lowest-numbered port among the tied
+numbers. A present port that carries another number is excluded, and the
+other present ports are included. A slot always has at least one included
+port.
+
+An absent or excluded port contributes nothing: its lists are empty, and
+its sums, counts, vectors, saturated flags and lane flags are zero.
+
+Frame check
+~~~~~~~~~~~
+
+For each included port the merger computes the CRC-32 of its beats 0 to
+10, after the zeroing above, in the order of the instance frame (352 bytes,
+beat by beat, lane 0 to 3 within a beat, least significant byte first). An
+included port is bad when this CRC differs from bits 31:0 of lane 0 of its
+beat 11, or when its valid is low in any of beats 1 to 11. A bad port's data
+are still used, and every jet that it contributes to the merged lists is
+flagged suspect.
+
+An included port has a halo error when any of bits 0 to 5 and 22 to 27 of
+lanes 1, 2 or 3 of its beat 0 is set, that is a flag of one of its halo
+lanes.
+
+Merged lists
+~~~~~~~~~~~~
+
+The list of size s of port p is the twelve instance jet words of its beats
+2+2s and 3+2s, placed as in `Output frame`_. Only the fields of the instance
+jet word are read. Each entry is converted to a merged entry:
+
+* An entry whose valid bit (27) is low is empty. Its key is 0 and its merged
+  word is 0, whatever its other bits hold.
+* Otherwise its global column is φg = 16p + ((φ - 6) mod 16), with φ the
+  5-bit column of the entry, and its key is the 27-bit number
+  {1, ET, 63 - η, 63 - φg}. A greater key is a better jet: higher ET, then
+  lower row, then lower global column.
+
+A list is out of order when the key of some entry k (0 to 10) is less than
+the key of entry k+1. When any list of size s of an included port is out of
+order, every valid jet of the merged list of size s is flagged suspect.
+
+The merged list of size s is M = merge(merge(L0, L1), merge(L2, L3)), where
+Lp is the converted list of port p and merge(a, b) takes two lists of 12
+entries and gives 12:
+
+1. Pad a and b to 16 entries with empty entries 12 to 15.
+2. For k = 0 to 15, c[k] is a[k] when key(a[k]) is at least key(b[15-k]),
+   and b[15-k] otherwise.
+3. For distance 8, 4, 2 and 1 in turn, compare every pair of positions i and
+   i + distance within each block of 2 x distance positions. When the key at
+   i + distance is greater than the key at i, the two entries change places,
+   and otherwise they stay.
+4. The result is c[0] to c[11].
+
+When the lists of the included ports are in order, M is exactly the first
+twelve entries of all 48 entries sorted by key, greatest first. The steps
+above fix the result for lists that are out of order too.
+
+The merged jet word of a valid entry carries the instance's ET, η and
+saturated bit, the global column φg, and the suspect bit set when the
+instance's suspect bit is set, when the entry came from a bad port, or when
+the size is flagged as above. An empty entry is zero.
+
+====== ====================================================
+Bits   Merged jet word field
+====== ====================================================
+13:0   Calibrated ET, 0.25 GeV steps
+19:14  η, the centre row 0 to 39
+25:20  φg, the global column 0 to 63
+26     Saturated
+27     Suspect
+28     Valid
+31:29  Zero
+====== ====================================================
+
+Sums and vectors
+~~~~~~~~~~~~~~~~
+
+For each size s the merger adds the fields of the included ports:
+
+* the ET sum, bits 20:0 of beat 1 lane s, into a 23-bit sum,
+* each of the four counts, bits 8k+39 : 8k+32 of beat 1 lane s, into 10-bit
+  counts,
+* the missing-HT saturated flag, bit 63 of beat 8 lane s, as an OR,
+* MHTx, bits 32:0 of beat 8 lane s, and MHTy, bits 32:0 of beat 9 lane s,
+  each a 33-bit two's complement number with 10 fraction bits, into exact
+  35-bit sums.
+
+None of the sums can overflow. Each vector sum V is then rounded once to
+0.25 GeV steps, to the nearest integer with ties to even: with q =
+floor(V / 1024) and r = V - 1024 q, the result is q + 1 when r > 512 or when
+r = 512 and q is odd, and q otherwise. The result is a 26-bit two's
+complement number, which holds every possible sum, including four ports at
+2^32 - 1 (2^24 after rounding) and four at -2^32 (-2^24).
+
+Merged frame
+~~~~~~~~~~~~
+
+The merged frame of the slot that starts in S leaves with beat 0 on the
+pins in clock S+16 and beats 1 to 11 in the next clocks, whatever the ports
+send. ``m_out_valid`` is high for the 12 beats and ``m_out_first`` on beat
+0. ``m_out_valid`` and ``m_out_first`` are low, and ``m_out_data`` is zero,
+whenever no merged frame is sent. Unused bits are zero.
+
+====== ====== ========== ========================================================
+Beat   Lane   Bits       Content
+====== ====== ========== ========================================================
+0      0      11:0       Merged crossing number
+0      0      19:16      Present, bit 16+p for port p
+0      0      23:20      Excluded
+0      0      27:24      Bad
+0      0      31:28      Halo error
+0      1      63:0       Missing-header flags, bit 16p+c for lane 6+c of port p
+0      2      63:0       Crossing-mismatch flags, placed the same way
+0      3      63:0       Bad-CRC flags, placed the same way
+1      s      22:0       ET sum of size s (s = 0, 1, 2)
+1      s      33:24      Count at threshold 0 of size s
+1      s      43:34      Count at threshold 1
+1      s      53:44      Count at threshold 2
+1      s      63:54      Count at threshold 3
+2-7    all    all        Merged lists, entries placed as in an instance frame
+8      s      25:0       Rounded MHTx of size s, two's complement
+8      s      63         Missing-HT saturated flag of size s
+9      s      25:0       Rounded MHTy of size s, two's complement
+10     all    all        Zero
+11     0      31:0       CRC-32
+====== ====== ========== ========================================================
+
+The lane flags of beat 0 come from lanes 1 to 3 of beat 0 of the included
+ports, bits 6 to 21. Lane 3 of beats 1, 8 and 9 is zero. Entry i of size s
+is in beat 2+2s+floor(i/8), lane floor((i mod 8)/2), bits 31:0 for even i
+and 63:32 for odd i, and lanes 2 and 3 of beats 3, 5 and 7 are zero. The
+CRC is zlib's CRC-32 over the 352 bytes of beats 0 to 10, in the order of
+the instance frame.
+
+Since a slot starts with the delayed beat 0 and a port with ``DELAY`` 0
+presents its pins undelayed, a merged frame leaves 16 clocks after the
+latest port's beat 0 is on its pins, and so at most 55 clocks after the
+nominal trailer of the latest instance.
+
+Merger registers
+~~~~~~~~~~~~~~~~
+
+Every access has one wait state, decided and completed as in `Registers`_:
+the block copies the request in the setup clock, decides in the first clock
+of the access phase and completes in the second. An address that is not in
+the map, or a write to a read-only register, ends with PSLVERR and has no
+effect, and such a read returns zero. A write updates only the bytes whose
+strobe is set and takes effect in the clock in which it completes. A read
+returns the value of the clock of its setup phase.
+
+=================== ================== ====== ============ =======================================
+Offset              Name               Access Reset        Fields
+=================== ================== ====== ============ =======================================
+``0x0000``          ``ID``             RO     0x53464D01   31:8 ``SFM`` in ASCII, 7:0 revision
+``0x0004``          ``CTRL``           WO     0            0 CNT_CLEAR; write 1 to act, reads 0
+``0x0008``          ``STATUS``         RO     0            3:0 present, 7:4 excluded, 11:8 bad,
+                                                           15:12 halo error, bit 4g+p for port p;
+                                                           27:16 merged crossing; 31 a slot ran
+``0x0010 + 4p``     ``DELAY[p]``       RW     0            2:0 delay of port p in clocks
+``0x0020 + 4p``     ``OFFSET[p]``      RO     0            3:0 offset of the last ignored beat 0,
+                                                           1 to 11, or 0 for none
+``0x0040 + 4p``     ``ABSENT_CNT[p]``  RO     0            15:0 slots with port p absent
+``0x0050 + 4p``     ``EXCL_CNT[p]``    RO     0            15:0 slots with port p excluded
+``0x0060 + 4p``     ``BAD_CNT[p]``     RO     0            15:0 slots with port p bad
+=================== ================== ====== ============ =======================================
+
+``ID`` holds the letters ``SFM`` in bits 31:8 and the revision of the merger's
+register map and frame, 1, in bits 7:0. A read of ``CTRL`` returns zero
+without error, and bits 31:3 of a ``DELAY`` write are ignored.
+
+The slot that starts in S updates ``STATUS``, the counters and the offsets
+together in clock S+16, so that a read whose setup phase is in clock S+17
+or later sees the slot's values and one in S+16 or earlier the previous
+ones. ``STATUS`` takes every field of the slot. Each counter counts one for
+every slot in which its port was absent, excluded or bad, and stops at
+65535. ``OFFSET[p]`` takes the offset of port p's last ignored beat 0 of the
+slot, and keeps its value when the slot ignored no beat 0 of port p.
+
+A ``CTRL.CNT_CLEAR`` write that completes in clock c clears every counter
+and offset in clock c+1, so a read whose setup phase is in c+2 or later
+sees zero. When a slot's update falls in that same clock c+1, a counter
+that the slot counts becomes 1 and an offset that the slot sets takes the
+new offset, so no event is lost.
+
+Merger reset
+~~~~~~~~~~~~
+
+Let r be the first clock in which ``rst_n`` is low. In clock r the outputs
+still show what the merger computed before it. From clock r+1 until a merged
+frame of a slot that started after the reset, ``m_out_valid`` and
+``m_out_first`` are low and ``m_out_data`` is zero, so a frame in progress
+is cut after the beat that is on the pins in clock r. ``s_apb_pready`` is
+low in every clock in which ``rst_n`` is low, and an APB transfer that would
+complete in clock r or later ends without a response and has no effect.
+A reset drops the slot in progress and every frame inside the merger, and
+returns every register to its reset value, the ``DELAY`` registers included.
+After reset the merger is idle. Its first slot needs a beat 0 that was on
+the pins with ``rst_n`` high, and an APB transfer whose setup phase is in
+the first clock after reset completes normally.
+
+An instance in reset sends no frame, so its port is absent in the slots of
+that time. An instance that is reset in the middle of a frame drops valid,
+so that port is bad in that slot and its missing beats are taken as zero.
+
+Merger requests that meet
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=============================================== =========================================
+Requests that meet                              Outcome
+=============================================== =========================================
+``DELAY`` write while frames arrive             Applies to the delayed words of the
+                                                completion clock on; words may repeat or
+                                                be skipped, and the slot rules decide
+Counter increment and ``CNT_CLEAR``             Counter becomes 1
+Offset update and ``CNT_CLEAR``                 Offset takes the new value
+Beat 0 in the last clock of a slot (S+11)       Ignored, offset 11; a beat 0 in S+12
+                                                starts the next slot
+Beat 0 of a present port inside its slot        Ignored, offset kept, word taken as that
+                                                beat
+Equal crossing votes                            Lowest-numbered port's number wins
+=============================================== =========================================

@@ -250,3 +250,62 @@ Storage
 Deskew buffers, the line buffer, the lmax row buffer and the active
 configuration copies are flops. Only the spy memories exceed 4,096 bits and
 sit behind the RAM wrapper.
+
+Merger
+------
+
+``sfj_merge`` is a separate top level made of five units. Its ports and
+rules are in the merger part of :doc:`interface`.
+
+.. code-block:: text
+
+   ports[4] -> merge_rx (entry registers, delay lines, slot, vote, frame CRC) -+-> merge_sort (one network, a size every 2 clocks) -+
+                   ^                                                          +-> merge_sum (sums, counts, MHT, one rounding) -----+-> merge_tx -> out
+                   | DELAY                                                    +-> slot status ----------------------------------+
+   APB <-> merge_csr (ID, CTRL, STATUS, DELAY, OFFSET, counters) <- slot status
+
+Times are in clocks after S, the clock in which the delayed streams present
+beat 0 at the pins (the pin clock of a port with ``DELAY`` 0). The entry
+registers hold pin beat b in S+b+1, and the delay line is a tap select
+behind them, so the slot logic sees delayed beat b in S+b+1 and the ``DELAY``
+register's value of that same clock.
+
+==================== ======================================================= ===================
+Unit output          Content                                                 Clock
+==================== ======================================================= ===================
+rx beat              beat b of the four ports, zeroed where not included     S+b+2
+                     or valid low, with the included mask
+rx slot status       present, excluded, bad, halo, crossing, offsets         pulse in S+14
+sort list            merged list of size s, suspect applied                  pulse in S+16+2s
+sum sums and counts  23-bit ET sums and 10-bit counts                        pulse in S+6
+sum vectors          rounded MHTx and MHTy, saturated flags                  pulse in S+14
+csr registers        ``STATUS``, counters and offsets of the slot            written in S+16
+tx output            merged beat b                                           S+16+b
+==================== ======================================================= ===================
+
+Each output of a unit is a register that holds its value until the next
+pulse of the same kind, so the frame of one slot never needs a second copy
+while the next slot arrives.
+
+Unit interfaces
+~~~~~~~~~~~~~~~
+
+=============== ============================================================================
+Unit            Ports besides ``clk`` and ``rst_n``
+=============== ============================================================================
+merge_rx        in: ``s_in_data``, ``s_in_valid``, ``s_in_first``, ``s_cfg_delay`` (3 bits a
+                port); out: ``m_beat_valid``, ``m_beat_index``, ``m_beat_data`` (1024),
+                ``m_included``, ``m_status_valid``, ``m_status_present``,
+                ``m_status_excluded``, ``m_status_bad``, ``m_status_halo``,
+                ``m_status_xnum``, ``m_status_offset_valid``, ``m_status_offset`` (4 bits a
+                port)
+merge_sort      in: rx beat, ``s_status_valid``, ``s_status_bad``; out: ``m_list_valid``,
+                ``m_list_size``, ``m_list`` (12 merged jet words)
+merge_sum       in: rx beat; out: ``m_sums_valid``, ``m_etsum`` (3 x 23), ``m_count``
+                (12 x 10, index 4s+k), ``m_mht_valid``, ``m_mht_x``, ``m_mht_y`` (3 x 26),
+                ``m_mht_sat`` (3)
+merge_tx        in: rx beat, rx slot status, sort list, sum outputs; out: ``m_out_data``,
+                ``m_out_valid``, ``m_out_first``
+merge_csr       in: APB, rx slot status; out: APB, ``m_cfg_delay`` (the ``DELAY``
+                registers)
+=============== ============================================================================
