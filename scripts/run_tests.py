@@ -44,6 +44,9 @@ import threading
 import time
 
 SIMULATORS = ("verilator", "fourstate")
+# Event generators: single runs gen_scenario.py and the instance model, the
+# others run dv/model/gen_NAME.py, which writes its expected files itself
+GENERATORS = ("single", "chip", "merge", "chip4")
 DEFAULT_TIMEOUT = 900
 # The coverage build of tb_top took 1,711 s in CI beside the other lanes,
 # too close to a limit of 1,800 s. A build past this limit still fails.
@@ -74,7 +77,7 @@ class Test:
         self.timeout = int(options.get("timeout", DEFAULT_TIMEOUT))
         self.generator = options.get("generator", "single")
         self.check = options.get("check")
-        if self.generator not in ("single", "chip") or self.check not in (None, "chip"):
+        if self.generator not in GENERATORS or self.check not in (None, "chip"):
             sys.exit(f"test '{name}': unknown generator or check")
         self.line_number = line_number
 
@@ -361,8 +364,8 @@ def run_one(test, simulator, binary, out_dir, coverage):
 def run_model(test, out_dir):
     """Write the event and expected files of a scenario."""
     test_dir = os.path.join(out_dir, test.name)
-    if test.generator == "chip":
-        command = [sys.executable, "dv/model/gen_chip.py", "--scenario", test.scenario,
+    if test.generator != "single":
+        command = [sys.executable, f"dv/model/gen_{test.generator}.py", "--scenario", test.scenario,
                    "--seed", str(test.seed), "--out-dir", test_dir, "--model"]
         if test.crossings:
             command += ["--crossings", test.crossings]
