@@ -31,16 +31,19 @@ export SIM4_ELAB_CMD := $(POPPY) elab -f {filelist} --top {top}
 # The chip rules refuse combinational loops and undriven or multiply driven
 # nets, and --no-latches refuses latches. The run record must say pass and
 # the log must hold no warning. The macro models are trusted and not judged.
-ELAB_DIR := $(BUILD)/elab
+# The instance and the merger are checked each from its own file list.
+ELAB_TOPS := sfj_top sfj_merge
 
-elab: $(TOP_FILELIST)
-	@rm -rf $(ELAB_DIR) && mkdir -p $(ELAB_DIR)
-	@echo "elab: $(TOP) from $(TOP_FILELIST)"
-	@$(GATESYN) --run-record $(ELAB_DIR)/run.json lint --top $(TOP) --rules chip --no-latches \
+elab: $(addprefix elab-,$(ELAB_TOPS))
+
+elab-%: rtl/%.f
+	@rm -rf $(BUILD)/elab/$* && mkdir -p $(BUILD)/elab/$*
+	@echo "elab: $* from $<"
+	@$(GATESYN) --run-record $(BUILD)/elab/$*/run.json lint --top $* --rules chip --no-latches \
 		$(addprefix --ours ,$(MACRO_MODELS)) \
-		--lists $(ELAB_DIR)/$(TOP). -f $(TOP_FILELIST) > $(ELAB_DIR)/elab.log 2>&1 \
-		|| { cat $(ELAB_DIR)/elab.log; echo "elab: refused, see $(ELAB_DIR)/elab.log"; exit 1; }
-	@$(PYTHON) tools/elab_check.py $(ELAB_DIR)/run.json $(ELAB_DIR)/elab.log $(ELAB_DIR)/$(TOP).latch.txt
+		--lists $(BUILD)/elab/$*/$*. -f $< > $(BUILD)/elab/$*/elab.log 2>&1 \
+		|| { cat $(BUILD)/elab/$*/elab.log; echo "elab: refused, see $(BUILD)/elab/$*/elab.log"; exit 1; }
+	@$(PYTHON) tools/elab_check.py $(BUILD)/elab/$*/run.json $(BUILD)/elab/$*/elab.log $(BUILD)/elab/$*/$*.latch.txt
 
 # Libraries
 # Slow corner (SS, 0.63 V, 100 C) for synthesis, and the fast one (FF) for
@@ -57,8 +60,9 @@ ASAP7_SS_LIBS := $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
 filelist_files = $(shell sed -e 's://.*$$::' -e 's:\#.*$$::' $(1) | tr -s ' \t' '\n\n' | grep -v '^[-+]' | grep .)
 macro_libs = $(foreach macro,$(sort $(shell grep -ohE '\bfake(ram7|regfile)_[0-9]+x[0-9]+\b' $(call filelist_files,$(1)) /dev/null)),$(ASAP7_LIB_DIR)/$(macro).lib)
 
-# Whole-instance synthesis
-SYNTH_DIR := $(BUILD)/synth
+# Whole-block synthesis
+# TOP=sfj_merge synthesizes the merger instead of the instance.
+SYNTH_DIR := $(BUILD)/synth/$(TOP)
 
 synth: $(TOP_FILELIST)
 	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
@@ -118,14 +122,14 @@ pnr-%: rtl/%.f
 
 # Netlist simulation
 # The netlist of make synth runs one test of dv/gate/tests.txt in poppy with
-# the platform's RVT cell models, the macro models and the top-level
-# testbench, with every flop starting at X. The RTL checkers are left out
-# because they name RTL internals. -nospecify drops the cells' specify
-# blocks, whose delays and limits are all zero, and makes the run about four
-# times faster. dv/gate/gate_sim.f reads build/gatesim/netlist.f, so
-# GATESIM_DIR stays there.
-GATESIM_DIR := $(BUILD)/gatesim
-GATESIM_TEST ?= basic
+# the platform's RVT cell models, the macro models and the testbench of its
+# top, with every flop starting at X. The RTL checkers are left out because
+# they name RTL internals. -nospecify drops the cells' specify blocks, whose
+# delays and limits are all zero, and makes the run about four times
+# faster. The gate file lists of dv/gate read build/gatesim/TOP/netlist.f,
+# so GATESIM_DIR stays there.
+GATESIM_DIR := $(BUILD)/gatesim/$(TOP)
+GATESIM_TEST ?= $(if $(filter sfj_merge,$(TOP)),merge_basic,basic)
 GATESIM_THREADS ?= 2
 ASAP7_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 ASAP7_CELL_MODELS := $(wildcard $(ASAP7_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v)
@@ -146,4 +150,5 @@ gatesim:
 		$(PYTHON) scripts/run_tests.py --tests dv/gate/tests.txt --known '' --only $(GATESIM_TEST) --sim fourstate \
 		--out $(GATESIM_DIR) --jobs 1 || true
 	@$(PYTHON) dv/gate/check_gate.py --top $(TOP) --netlist $(SYNTH_DIR)/$(TOP).v \
+		--checker dv/gate/$(TOP)_gate_bind.sv \
 		--log $(GATESIM_DIR)/$(GATESIM_TEST)/fourstate.log --results $(GATESIM_DIR)/results.tsv --test $(GATESIM_TEST)
