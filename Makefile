@@ -1,8 +1,8 @@
 # sandflat-jf build and checks
 #
 # make ci                       lint test elab mutants coverage formal, the checks of CI
-# make synth                    whole-instance synthesis and timing
-# make gatesim                  the basic test on the synthesized netlist, from X
+# make synth [TOP=sfj_merge]    whole-instance (or whole-merger) synthesis and timing
+# make gatesim [TOP=sfj_merge]  one test on the synthesized netlist, from X
 # make pnr [PNR_UNITS=...]      unit-by-unit layout and equivalence
 # The tool commands behind elab, synth, gatesim, pnr and the four-state simulator are
 # in tools/tools.mk, and tools/README.rst says which tool runs each step.
@@ -16,6 +16,9 @@ BUILD := build
 TOP := sfj_top
 TOP_FILELIST := rtl/$(TOP).f
 UNITS := sfj_rx sfj_ttc sfj_cond sfj_sat sfj_lbuf sfj_win sfj_pu sfj_lmax sfj_cal sfj_sort_compact sfj_sort_merge sfj_tx sfj_mht sfj_csr
+# The merger is a top level of its own, linted whole and unit by unit
+MERGE_UNITS := sfj_merge sfj_merge_rx sfj_merge_sort sfj_merge_sum sfj_merge_tx sfj_merge_csr
+UNITS += $(MERGE_UNITS)
 UNIT_FILELISTS := $(wildcard $(addprefix rtl/,$(addsuffix .f,$(UNITS))))
 LINT_BUILDS := $(patsubst rtl/%.f,%,$(wildcard $(TOP_FILELIST)) $(UNIT_FILELISTS))
 VERILATOR_WAIVERS := rtl/lint/verilator.vlt

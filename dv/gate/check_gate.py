@@ -13,7 +13,7 @@ import sys
 parser = argparse.ArgumentParser(description=__doc__)
 parser.add_argument("--top", default="sfj_top")
 parser.add_argument("--netlist", required=True)
-parser.add_argument("--checker", default="dv/gate/sfj_gate_chk.sv")
+parser.add_argument("--checker", default="dv/gate/sfj_top_gate_bind.sv")
 parser.add_argument("--log", required=True)
 parser.add_argument("--results", required=True)
 parser.add_argument("--test", default="basic")

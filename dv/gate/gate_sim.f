@@ -1,4 +1,5 @@
--f build/gatesim/netlist.f
+-f build/gatesim/sfj_top/netlist.f
 -f dv/macros/macros.f
 dv/gate/sfj_gate_chk.sv
+dv/gate/sfj_top_gate_bind.sv
 -f dv/tb/tb_top.f

@@ -1,0 +1,4 @@
+-f build/gatesim/sfj_merge/netlist.f
+dv/gate/sfj_gate_chk.sv
+dv/gate/sfj_merge_gate_bind.sv
+-f dv/merge/tb_merge_tb.f

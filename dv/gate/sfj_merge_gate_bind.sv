@@ -1,0 +1,10 @@
+// Netlist checker of the merger
+
+bind sfj_merge sfj_gate_chk u_sfj_gate_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .m_out_valid  (m_out_valid),
+    .m_out_first  (m_out_first),
+    .s_apb_pready (s_apb_pready),
+    .s_apb_pslverr(s_apb_pslverr)
+);
