@@ -219,3 +219,66 @@ design, before its RTL was written. Each fix is in :doc:`interface` and
      - ``chip_mht`` (the two instances' vectors, with fraction bits, add
        up exactly to the sum over both cores), the model's independent
        NumPy check
+
+Merger of four instances
+------------------------
+
+The merger was checked in the same way against the whole design, before
+its RTL was written. Each fix is in the merger part of :doc:`interface` and
+in :doc:`microarchitecture`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Instance 2 is reset during beat 5, so port 2's valid is low from
+       beat 5 on while its data hold beat 4. Its size-1 list then repeats
+       its first entries, so one entry wins two places in the 2-way merge
+       with port 3, appears twice in the merged list and pushes out a good
+       jet of port 3 without a flag. The held word also enters the missing
+       HT of every size.
+     - high
+     - A beat that arrives with valid low is taken as zero, and the port
+       is bad. A zeroed tail is an empty tail, so the lists stay sorted
+       and the network stays exact.
+     - ``merge_valid_fall`` (valid falling in each of beats 1 to 11 on
+       each port, data held or random after the fall), ``chip4_reset``
+   * - Bit 13 of entry 11 of port 1's size-0 list flips, so an ET of 20
+       becomes 8,212. Port 1 fails its CRC and is bad, but the first 2-way
+       merge takes the greater of a[0] and b[11] and drops port 0's leading
+       jet of ET 200. Only the corrupt entry is flagged, and nothing from
+       port 0 is.
+     - medium
+     - Each included list is checked for order by 11 neighbour comparisons
+       beside the first network level. When any list of a size is out of
+       order, every jet of that size's merged list is flagged suspect. The
+       network's steps are specified, so the merged list is defined for
+       unsorted lists too.
+     - ``merge_unsorted`` (an unsorted list in each size, every jet of that
+       size suspect and the other sizes unchanged)
+   * - Instance 3's links are 3 clocks longer, so its orbit marker is
+       delayed by 3 to keep its lanes inside the header window. Its frames
+       then start 3 clocks after the others, its beat 0 always falls inside
+       a slot, and port 3 is absent in every slot, losing 16 columns for
+       good. If one instance is early instead, it wins the first beat 0
+       after a gap and the other three become absent.
+     - high
+     - Each port passes a delay line of 0 to 7 clocks set by its ``DELAY``
+       register before the slot logic, and the offset of a port's ignored
+       beat 0 is kept in its ``OFFSET`` register. The latency is counted
+       from the delayed beat 0, the latest port's pin clock.
+     - ``merge_offset`` (offsets of 1 to 7 clocks with the delays unset,
+       then set, then a ``DELAY`` write in mid-traffic),
+       ``merge_beat0_inside``, ``chip4_delay``
+   * - All four ports send MHTx = 2^32 - 1. The exact 35-bit sum divided by
+       1024 rounds to 2^24, which a 25-bit two's complement field wraps to
+       -2^24, so the vector flips direction.
+     - low
+     - The rounded MHTx and MHTy are 26 bits (bits 25:0 of beats 8 and 9).
+     - ``merge_extremes`` (every port at 2^32 - 1 and at -2^32, sums
+       ending in exactly half an LSB with q even and odd), the model's
+       independent check with Python integers

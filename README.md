@@ -10,7 +10,7 @@ output frame a constant 39 clocks after the crossing's nominal trailer. It
 has no back-pressure anywhere.
 
 Release 1.0 is revision 1 in the low byte of the `ID` register and is
-commit 054fdc1, tagged `v1.0`. This RTL is revision 2, which adds the missing-HT vector
+commit 054fdc1. This RTL is revision 2, which adds the missing-HT vector
 sum of each size and its two column tables. The figures below were
 measured on this RTL, and those of release 1.0 are kept in their own
 section further down.
@@ -95,7 +95,7 @@ with its reason, in [dv/tests/known_issues.txt](dv/tests/known_issues.txt).
 
 ## Release 1.0
 
-Release 1.0 (commit 054fdc1, tag `v1.0`) is the block without missing HT. Every unit but
+Release 1.0 (commit 054fdc1) is the block without missing HT. Every unit but
 `sfj_csr` and `sfj_tx` was laid out from the same RTL as in the table
 above. These figures were measured on the release 1.0 RTL.
 
