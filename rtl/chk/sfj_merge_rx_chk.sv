@@ -1,0 +1,180 @@
+// Merger receive unit checker
+`include "sfj_merge_defs.vh"
+
+module sfj_merge_rx_chk (
+    input wire                                clk,
+    input wire                                rst_n,
+    input wire [              `SFM_PORTS-1:0] present,
+    input wire [               `SFM_IN_W-1:0] tap_data,
+    input wire                                start,
+    input wire [              `SFM_PORTS-1:0] present_reg,
+    input wire                                m_beat_valid,
+    input wire [         `SFM_BEAT_IDX_W-1:0] m_beat_index,
+    input wire [               `SFM_IN_W-1:0] m_beat_data,
+    input wire [              `SFM_PORTS-1:0] m_included,
+    input wire                                m_status_valid,
+    input wire [              `SFM_PORTS-1:0] m_status_present,
+    input wire [              `SFM_PORTS-1:0] m_status_excluded,
+    input wire [              `SFM_PORTS-1:0] m_status_bad,
+    input wire [              `SFM_PORTS-1:0] m_status_halo,
+    input wire [             `SFM_XNUM_W-1:0] m_status_xnum,
+    input wire [              `SFM_PORTS-1:0] m_status_offset_valid,
+    input wire [`SFM_PORTS*`SFM_OFFSET_W-1:0] m_status_offset
+);
+
+  localparam int PORTS = `SFM_PORTS;
+  localparam int BW = `SFM_BEAT_W;
+  localparam int XW = `SFM_XNUM_W;
+  localparam int OFW = `SFM_OFFSET_W;
+  localparam int IW = `SFM_BEAT_IDX_W;
+  localparam logic [IW-1:0] BEAT_LAST = IW'(`SFM_BEATS - 1);
+  localparam int STATUS_AFTER = `SFM_BEATS;
+
+  // Hold off checks in reset and in the first clock after it
+  // quiet_n changes at the falling edge, so every simulator reads the same
+  // value at the rising edge, whichever order it updates the inputs in.
+  logic rst_n_past;
+  logic quiet_n;
+  always_ff @(posedge clk) rst_n_past <= rst_n;
+  always_ff @(negedge clk) quiet_n <= rst_n && rst_n_past;
+
+  // Find whether the present ports carry one crossing number
+  logic one_number;
+  always_comb begin
+    one_number = 1'b1;
+    for (int first = 0; first < PORTS; first++) begin
+      for (int second = 0; second < PORTS; second++) begin
+        if (present[first] && present[second] &&
+            tap_data[first*BW+:XW] != tap_data[second*BW+:XW]) begin
+          one_number = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Gather the words of ports that are not included
+  logic [PORTS-1:0] stray_word;
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      stray_word[port] = !m_included[port] && m_beat_data[port*BW+:BW] != '0;
+    end
+  end
+
+  wire in_slot = m_beat_valid && m_beat_index != BEAT_LAST;
+  wire last_beat = m_beat_valid && m_beat_index == BEAT_LAST;
+
+  // Check that a slot runs through indices 0 to 11 in order
+  a_index_in_range :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_beat_valid |-> m_beat_index <= BEAT_LAST);
+  a_index_steps :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) in_slot |=> m_beat_valid && m_beat_index == $past(
+      m_beat_index
+  ) + 1'b1);
+  a_slot_begins_at_zero :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) !in_slot |=> !m_beat_valid || m_beat_index == '0);
+
+  // Check that slots start exactly on a delayed beat 0 outside a slot
+  a_start_on_beat_zero :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) !in_slot && |present |=> m_beat_valid && m_beat_index == '0);
+  a_idle_without_beat_zero :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) !in_slot && !(|present) |=> !m_beat_valid);
+  a_start_decision :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) start == (!in_slot && |present));
+
+  // Check the status pulse 12 clocks after beat 0 is on the outputs
+  a_status_after_beat_zero :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_beat_valid && m_beat_index == '0 |-> ##STATUS_AFTER m_status_valid);
+  a_status_after_last_beat :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_status_valid |-> $past(
+      last_beat
+  ));
+  a_status_held :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) !m_status_valid |-> $stable(
+      {
+        m_status_present,
+        m_status_excluded,
+        m_status_bad,
+        m_status_halo,
+        m_status_xnum,
+        m_status_offset_valid,
+        m_status_offset
+      }
+  ));
+
+  // Check the included and excluded masks
+  a_included_present :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_beat_valid |-> m_included != '0 && (m_included & ~present_reg) == '0);
+  a_included_held :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) in_slot |=> $stable(
+      m_included
+  ) && $stable(
+      present_reg
+  ));
+  a_present_at_start :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) start |=> present_reg == $past(
+      present
+  ));
+  a_one_number_includes_all :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) start && one_number |=> m_included == $past(
+      present
+  ));
+  a_excluded_rest :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_status_valid |-> m_status_present == $past(
+      present_reg
+  ) && m_status_excluded == ($past(
+      present_reg
+  ) & ~$past(
+      m_included
+  )));
+  a_flags_of_included :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_status_valid |-> ((m_status_bad | m_status_halo) & ~$past(
+      m_included
+  )) == '0);
+  a_offsets_in_range :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_status_valid |-> offsets_in_range(
+      m_status_offset_valid, m_status_offset
+  ));
+
+  // Check the zeroing of the beat data
+  a_zero_not_included :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_beat_valid |-> stray_word == '0);
+  a_zero_outside_slot :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) !m_beat_valid |-> m_beat_data == '0);
+
+  // Check that the outputs are quiet in the clock after a reset clock
+  a_quiet_after_reset :
+  assert property (@(posedge clk) !rst_n |=> !m_beat_valid && !m_status_valid && m_beat_data == '0);
+
+  function automatic logic offsets_in_range(input logic [PORTS-1:0] valid,
+                                            input logic [PORTS*OFW-1:0] offset);
+    offsets_in_range = 1'b1;
+    for (int port = 0; port < PORTS; port++) begin
+      if (valid[port] && (offset[port*OFW+:OFW] == '0 || offset[port*OFW+:OFW] > BEAT_LAST)) begin
+        offsets_in_range = 1'b0;
+      end
+      if (!valid[port] && offset[port*OFW+:OFW] != '0) offsets_in_range = 1'b0;
+    end
+  endfunction
+
+endmodule
+
+bind sfj_merge_rx sfj_merge_rx_chk u_sfj_merge_rx_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .present              (present),
+    .tap_data             (tap_data),
+    .start                (start),
+    .present_reg          (present_reg),
+    .m_beat_valid         (m_beat_valid),
+    .m_beat_index         (m_beat_index),
+    .m_beat_data          (m_beat_data),
+    .m_included           (m_included),
+    .m_status_valid       (m_status_valid),
+    .m_status_present     (m_status_present),
+    .m_status_excluded    (m_status_excluded),
+    .m_status_bad         (m_status_bad),
+    .m_status_halo        (m_status_halo),
+    .m_status_xnum        (m_status_xnum),
+    .m_status_offset_valid(m_status_offset_valid),
+    .m_status_offset      (m_status_offset)
+);

@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/merge/sfj_merge_crc.v
+rtl/merge/sfj_merge_rx_delay.v
+rtl/merge/sfj_merge_rx.v
