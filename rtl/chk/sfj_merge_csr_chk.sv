@@ -1,0 +1,251 @@
+// Merger register checker
+`include "sfj_merge_defs.vh"
+
+module sfj_merge_csr_chk (
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                s_apb_psel,
+    input logic                                s_apb_penable,
+    input logic                                s_apb_pwrite,
+    input logic [         `SFM_APB_ADDR_W-1:2] s_apb_paddr,
+    input logic [            `SFM_DELAY_W-1:0] s_apb_pwdata,
+    input logic                                s_apb_pstrb,
+    input logic                                s_apb_pready,
+    input logic [                        31:0] s_apb_prdata,
+    input logic                                s_apb_pslverr,
+    input logic                                s_status_valid,
+    input logic [              `SFM_PORTS-1:0] s_status_present,
+    input logic [              `SFM_PORTS-1:0] s_status_excluded,
+    input logic [              `SFM_PORTS-1:0] s_status_bad,
+    input logic [              `SFM_PORTS-1:0] s_status_halo,
+    input logic [             `SFM_XNUM_W-1:0] s_status_xnum,
+    input logic [              `SFM_PORTS-1:0] s_status_offset_valid,
+    input logic [`SFM_PORTS*`SFM_OFFSET_W-1:0] s_status_offset,
+    input logic [           `SFM_DELAYS_W-1:0] m_cfg_delay,
+    input logic                                write_ok,
+    input logic                                clear,
+    input logic [                        31:0] status,
+    input logic [`SFM_PORTS*`SFM_OFFSET_W-1:0] offsets,
+    input logic [ 3*`SFM_PORTS*`SFM_CNT_W-1:0] counts
+);
+
+  localparam int PORTS = `SFM_PORTS;
+  localparam int CNT_W = `SFM_CNT_W;
+  localparam int OFFSET_W = `SFM_OFFSET_W;
+  localparam int DELAY_W = `SFM_DELAY_W;
+  localparam int COUNTERS = 3 * PORTS;
+  localparam logic [CNT_W-1:0] COUNT_MAX = '1;
+  localparam logic [`SFM_APB_ADDR_W-1:2] WORD_CTRL = 14'h0001;
+  localparam logic [`SFM_APB_ADDR_W-1:4] GROUP_DELAY = 12'h001;
+
+  wire setup = s_apb_psel && !s_apb_penable;
+  wire access = s_apb_psel && s_apb_penable;
+  wire ctrl_clear_write = write_ok && s_apb_paddr == WORD_CTRL && s_apb_pstrb && s_apb_pwdata[0];
+  wire delay_write = write_ok && s_apb_paddr[`SFM_APB_ADDR_W-1:4] == GROUP_DELAY && s_apb_pstrb;
+
+  // Track the clocks since reset
+  // An update depends on the status pulse three clocks earlier, so the
+  // checks that look back that far wait for three clocks out of reset.
+  logic [2:0] run_clocks;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_clocks <= 3'd0;
+    end else if (run_clocks != 3'd4) begin
+      run_clocks <= run_clocks + 3'd1;
+    end
+  end
+
+  wire  rst_n_past = run_clocks != 3'd0;
+
+  // Hold off checks in reset and in the first clock after it
+  // quiet_n changes at the falling edge, so every simulator reads the same
+  // value at the rising edge, whichever order it updates the inputs in.
+  logic quiet_n;
+  always_ff @(negedge clk) quiet_n <= rst_n && rst_n_past;
+  wire settled = run_clocks >= 3'd3;
+
+  // Delay the slot status to the clock after its update
+  // The pulse comes in S+14 and the registers change at the edge that ends
+  // S+16, so they show the slot from S+17, three clocks after the pulse.
+  localparam int FIELDS_W = `SFM_XNUM_W + 5 * PORTS + PORTS * OFFSET_W;
+  logic [2:0] pulse_age;
+  logic [FIELDS_W-1:0] fields_age[3];
+  always_ff @(posedge clk) begin
+    pulse_age <= {pulse_age[1:0], s_status_valid};
+    fields_age[0] <= {
+      s_status_xnum,
+      s_status_halo,
+      s_status_bad,
+      s_status_excluded,
+      s_status_present,
+      s_status_offset_valid,
+      s_status_offset
+    };
+    fields_age[1] <= fields_age[0];
+    fields_age[2] <= fields_age[1];
+  end
+
+  wire updated = settled && pulse_age[2];
+  wire [`SFM_XNUM_W+4*PORTS-1:0] slot_status = fields_age[2][FIELDS_W-1:PORTS+PORTS*OFFSET_W];
+  wire [PORTS-1:0] slot_present = fields_age[2][PORTS+PORTS*OFFSET_W+:PORTS];
+  wire [PORTS-1:0] slot_excluded = fields_age[2][2*PORTS+PORTS*OFFSET_W+:PORTS];
+  wire [PORTS-1:0] slot_bad = fields_age[2][3*PORTS+PORTS*OFFSET_W+:PORTS];
+  wire [PORTS-1:0] slot_offset_valid = fields_age[2][PORTS*OFFSET_W+:PORTS];
+  wire [PORTS*OFFSET_W-1:0] slot_offset = fields_age[2][PORTS*OFFSET_W-1:0];
+
+  // Keep the values of the previous clock
+  logic clear_prev;
+  logic access_prev;
+  logic setup_prev;
+  logic setup_prev2;
+  logic ctrl_clear_write_prev;
+  logic [31:0] status_prev;
+  logic [PORTS*OFFSET_W-1:0] offsets_prev;
+  logic [COUNTERS*CNT_W-1:0] counts_prev;
+  always_ff @(posedge clk) begin
+    clear_prev <= clear;
+    access_prev <= access;
+    setup_prev <= setup;
+    setup_prev2 <= setup_prev;
+    ctrl_clear_write_prev <= ctrl_clear_write;
+    status_prev <= status;
+    offsets_prev <= offsets;
+    counts_prev <= counts;
+  end
+
+  // APB handshake
+  a_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_apb_pready);
+
+  a_wait_in_decision :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) setup |=> !s_apb_pready);
+
+  a_one_wait_state :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) setup |=> !s_apb_pready ##1 s_apb_pready);
+
+  a_ready_ends_transfer :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) s_apb_pready |-> access && access_prev && setup_prev2);
+
+  a_no_ready_in_setup :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) setup |-> !s_apb_pready);
+
+  a_error_with_ready :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) s_apb_pslverr |-> s_apb_pready);
+
+  a_data_with_ready :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) !s_apb_pready |-> s_apb_prdata == 32'd0);
+
+  a_write_data_zero :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) s_apb_pready && s_apb_pwrite |-> s_apb_prdata == 32'd0);
+
+  a_refused_read_zero :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) s_apb_pready && s_apb_pslverr |-> s_apb_prdata == 32'd0);
+
+  a_write_on_completion :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) write_ok |-> s_apb_pready && s_apb_pwrite && !s_apb_pslverr);
+
+  a_accepted_write_applied :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) s_apb_pready && s_apb_pwrite && !s_apb_pslverr |-> write_ok);
+
+  // Commands and configuration
+
+  a_clear_from_write :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) clear == ctrl_clear_write_prev);
+
+  // Follow the DELAY registers from the bus
+  logic [`SFM_DELAYS_W-1:0] delay_model;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      delay_model <= '0;
+    end else if (delay_write) begin
+      delay_model[DELAY_W*int'(s_apb_paddr[3:2])+:DELAY_W] <= s_apb_pwdata;
+    end
+  end
+
+  a_delay_follows_writes :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_cfg_delay == delay_model);
+
+  a_delay_reset :
+  assert property (@(posedge clk) !rst_n |=> m_cfg_delay == '0);
+
+  // STATUS takes the slot two clocks after its pulse
+  a_status_updated :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) updated |-> status == {1'b1, 3'd0, slot_status});
+
+  a_status_kept :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) settled && !pulse_age[2] |-> status == status_prev);
+
+  // Offsets take the slot or clear
+  for (genvar port = 0; port < PORTS; port++) begin : g_offset
+    wire [OFFSET_W-1:0] offset = offsets[OFFSET_W*port+:OFFSET_W];
+    wire [OFFSET_W-1:0] offset_prev = offsets_prev[OFFSET_W*port+:OFFSET_W];
+    wire taken = pulse_age[2] && slot_offset_valid[port];
+
+    a_offset_taken :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) settled && taken |-> offset == slot_offset[OFFSET_W*port+:OFFSET_W]);
+
+    a_offset_cleared :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) settled && clear_prev && !taken |->
+                     offset == '0);
+
+    a_offset_kept :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) settled && !clear_prev && !taken |->
+                     offset == offset_prev);
+  end
+
+  // Counters count the slot two clocks after its pulse, saturate and clear
+  wire [COUNTERS-1:0] slot_events = {slot_bad, slot_excluded, ~slot_present};
+
+  for (genvar counter = 0; counter < COUNTERS; counter++) begin : g_counter
+    wire [CNT_W-1:0] count = counts[CNT_W*counter+:CNT_W];
+    wire [CNT_W-1:0] count_prev = counts_prev[CNT_W*counter+:CNT_W];
+    wire counted = pulse_age[2] && slot_events[counter];
+
+    a_count_step :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) !clear_prev |-> count == count_prev || {1'b0, count} == {1'b0, count_prev} + 1'b1);
+
+    a_count_saturates :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) !clear_prev && count_prev == COUNT_MAX |-> count == COUNT_MAX);
+
+    a_count_only_on_update :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) settled && !clear_prev && !counted |-> count == count_prev);
+
+    a_count_on_update :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) settled && !clear_prev && counted && count_prev != COUNT_MAX |-> count == count_prev + 1'b1);
+
+    a_count_clear :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) settled && clear_prev |-> count == {{(CNT_W - 1) {1'b0}}, counted});
+
+    a_count_reset :
+    assert property (@(posedge clk) !rst_n |=> count == '0);
+  end
+
+endmodule
+
+bind sfj_merge_csr sfj_merge_csr_chk u_sfj_merge_csr_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .s_apb_psel           (s_apb_psel),
+    .s_apb_penable        (s_apb_penable),
+    .s_apb_pwrite         (s_apb_pwrite),
+    .s_apb_paddr          (s_apb_paddr[`SFM_APB_ADDR_W-1:2]),
+    .s_apb_pwdata         (s_apb_pwdata[`SFM_DELAY_W-1:0]),
+    .s_apb_pstrb          (s_apb_pstrb[0]),
+    .s_apb_pready         (s_apb_pready),
+    .s_apb_prdata         (s_apb_prdata),
+    .s_apb_pslverr        (s_apb_pslverr),
+    .s_status_valid       (s_status_valid),
+    .s_status_present     (s_status_present),
+    .s_status_excluded    (s_status_excluded),
+    .s_status_bad         (s_status_bad),
+    .s_status_halo        (s_status_halo),
+    .s_status_xnum        (s_status_xnum),
+    .s_status_offset_valid(s_status_offset_valid),
+    .s_status_offset      (s_status_offset),
+    .m_cfg_delay          (m_cfg_delay),
+    .write_ok             (write_ok_reg),
+    .clear                (clear_reg),
+    .status               ({status_ran_reg, 3'd0, status_reg}),
+    .offsets              (offset_reg),
+    .counts               ({bad_count_reg, excluded_count_reg, absent_count_reg})
+);
