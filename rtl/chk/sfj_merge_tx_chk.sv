@@ -1,0 +1,152 @@
+// Merged frame checker
+`include "sfj_merge_defs.vh"
+
+module sfj_merge_tx_chk (
+    input wire                       clk,
+    input wire                       rst_n,
+    input wire                       s_beat_valid,
+    input wire [`SFM_BEAT_IDX_W-1:0] s_beat_index,
+    input wire                       s_status_valid,
+    input wire                       s_list_valid,
+    input wire [                1:0] s_list_size,
+    input wire                       s_sums_valid,
+    input wire                       s_mht_valid,
+    input wire [     `SFM_BEATS-1:0] beat_enable_reg,
+    input wire [    `SFM_BEAT_W-1:0] m_out_data,
+    input wire                       m_out_valid,
+    input wire                       m_out_first
+);
+
+  // Hold off checks in reset and in the first clock after it
+  // quiet_n changes at the falling edge, so every simulator reads the same
+  // value at the rising edge, whichever order it updates the inputs in.
+  logic rst_n_past;
+  logic quiet_n;
+  always_ff @(posedge clk) rst_n_past <= rst_n;
+  always_ff @(negedge clk) quiet_n <= rst_n && rst_n_past;
+
+  localparam int NS = `SFM_SIZES;
+  localparam int BEATS = `SFM_BEATS;
+  localparam int BEAT_W = `SFM_BEAT_W;
+  localparam int CRC_W = `SFM_CRC_W;
+  localparam int AGE_W = 5;
+  localparam int START_DELAY = 2;
+  localparam int HEADER_AGE = 13;
+  localparam logic [AGE_W-1:0] SUMS_AGE = 10;
+  localparam logic [AGE_W-1:0] MHT_X_AGE = 9;
+  localparam logic [AGE_W-1:0] MHT_Y_AGE = 10;
+  localparam logic [3:0] LAST_BEAT = 4'(BEATS - 1);
+  localparam logic [3:0] ZERO_BEAT = 4'd10;
+  localparam logic [3:0] CRC_BEAT = `SFM_BEAT_CRC;
+  localparam logic [AGE_W-1:0] AGE_NEVER = '1;
+
+  wire beat_header = s_beat_valid && s_beat_index == `SFM_BEAT_HEADER;
+
+  // Count the clocks since the last pulse of each kind
+  logic [AGE_W-1:0] sums_age;
+  logic [AGE_W-1:0] mht_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sums_age <= AGE_NEVER;
+      mht_age  <= AGE_NEVER;
+    end else begin
+      sums_age <= s_sums_valid ? AGE_W'(1) : (sums_age == AGE_NEVER ? sums_age : sums_age + 1'b1);
+      mht_age  <= s_mht_valid ? AGE_W'(1) : (mht_age == AGE_NEVER ? mht_age : mht_age + 1'b1);
+    end
+  end
+
+  // Number the beat on the pins
+  logic [3:0] previous_beat;
+  wire  [3:0] out_beat = m_out_first ? 4'd0 : previous_beat + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) previous_beat <= LAST_BEAT;
+    else if (m_out_valid) previous_beat <= out_beat;
+    else previous_beat <= LAST_BEAT;
+  end
+
+  // Model the CRC with a bit-serial register
+  function automatic logic [CRC_W-1:0] crc_step(input logic [CRC_W-1:0] state,
+                                                input logic [BEAT_W-1:0] data);
+    logic [CRC_W-1:0] crc = state;
+    for (int b = 0; b < BEAT_W; b++) begin
+      crc = (crc[0] ^ data[b]) ? ((crc >> 1) ^ `SFM_CRC_POLY) : (crc >> 1);
+    end
+    return crc;
+  endfunction
+
+  logic [CRC_W-1:0] crc_model;
+  always_ff @(posedge clk) begin
+    if (m_out_valid) crc_model <= crc_step(m_out_first ? `SFM_CRC_SEED : crc_model, m_out_data);
+  end
+
+  // Check the frame shape
+  a_first_after_status :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
+    s_status_valid |-> ##START_DELAY m_out_first);
+  a_first_from_status :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_out_first |-> $past(
+      s_status_valid, START_DELAY
+  ));
+  a_first_in_frame :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_out_first |-> m_out_valid);
+  a_twelve_beats :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
+    m_out_first |=> (m_out_valid && !m_out_first) [* BEATS - 1] ##1 (!m_out_valid || m_out_first));
+  a_no_beat_past_frame :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_out_valid && !m_out_first |-> previous_beat < LAST_BEAT);
+  a_zero_when_idle :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) !m_out_valid |-> m_out_data == '0);
+  a_idle_after_reset :
+  assert property (@(posedge clk) !rst_n |=> !m_out_valid && !m_out_first && m_out_data == '0);
+
+  // Check that beat 0 follows the kept lane flags
+  a_flags_of_slot :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) beat_enable_reg[`SFM_BEAT_HEADER] |-> $past(
+      beat_header, HEADER_AGE
+  ));
+
+  // Check that each list is on the bus for its beats
+  for (genvar s = 0; s < NS; s++) begin : g_list
+    a_list_before_head :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) beat_enable_reg[`SFM_BEAT_LIST0+2*s] |-> $past(
+        s_list_valid && s_list_size == 2'(unsigned'(s))
+    ) && !s_list_valid);
+  end
+
+  // Check that the sums and vectors of the slot are held when read
+  a_sums_before_read :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
+    beat_enable_reg[`SFM_BEAT_SUMS] |-> sums_age == SUMS_AGE && !s_sums_valid);
+  a_mht_x_before_read :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
+    beat_enable_reg[`SFM_BEAT_MHT_X] |-> mht_age == MHT_X_AGE && !s_mht_valid);
+  a_mht_y_before_read :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
+    beat_enable_reg[`SFM_BEAT_MHT_Y] |-> mht_age == MHT_Y_AGE && !s_mht_valid);
+
+  // Check beat 10 and the CRC of beat 11
+  a_beat_10_zero :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_out_valid && out_beat == ZERO_BEAT |-> m_out_data == '0);
+  a_crc :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_out_valid && out_beat == CRC_BEAT |->
+      m_out_data == {{(BEAT_W - CRC_W) {1'b0}}, ~crc_model});
+
+endmodule
+
+bind sfj_merge_tx sfj_merge_tx_chk u_sfj_merge_tx_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_beat_valid   (s_beat_valid),
+    .s_beat_index   (s_beat_index),
+    .s_status_valid (s_status_valid),
+    .s_list_valid   (s_list_valid),
+    .s_list_size    (s_list_size),
+    .s_sums_valid   (s_sums_valid),
+    .s_mht_valid    (s_mht_valid),
+    .beat_enable_reg(beat_enable_reg),
+    .m_out_data     (m_out_data),
+    .m_out_valid    (m_out_valid),
+    .m_out_first    (m_out_first)
+);

@@ -1,0 +1,2 @@
++incdir+rtl
+rtl/merge/sfj_merge_sum.v

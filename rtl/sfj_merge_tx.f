@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/merge/sfj_merge_crc.v
+rtl/merge/sfj_merge_tx.v
