@@ -66,13 +66,15 @@ lint-%: rtl/%.f $(VERILATOR_WAIVERS) $(SLANG_WAIVERS)
 	exit $$status
 
 # Simulation
-# The Verilator build of tb_top counts lines and branches, so that make
-# coverage can merge the data of these runs instead of running them again.
+# The Verilator builds of tb_top and tb_merge count lines and branches, so
+# that make coverage can merge the data of these runs instead of running
+# them again.
 COVERAGE_CONFIG := dv/coverage/coverage.vlt
+COVERAGE_BUILDS := --coverage-build tb_top dv/tb/tb_sim.f --coverage-build tb_merge dv/merge/tb_merge.f
 
 test:
 	$(PYTHON) scripts/run_tests.py --tests dv/tests/tests.txt --known dv/tests/known_issues.txt \
-		--out $(BUILD)/test --jobs $(JOBS) --coverage-config $(COVERAGE_CONFIG)
+		--out $(BUILD)/test --jobs $(JOBS) --coverage-config $(COVERAGE_CONFIG) $(COVERAGE_BUILDS)
 
 # ET accuracy target, measured on the frames of the accuracy test
 ACCURACY_SIM ?= verilator
@@ -85,13 +87,21 @@ accuracy:
 
 # Coverage
 # Merges the line and branch data of the tb_top runs of the last make test
-# and applies the exclusions, each with its reason. A run whose data is
-# missing, or keyed to other sources, runs again first. When both targets
-# are asked for, coverage waits for test.
+# and applies the exclusions, each with its reason, then does the same for
+# the merger from the tb_merge runs. A run whose data is missing, or keyed
+# to other sources, runs again first. Both always run, and either failing
+# fails the target. When both targets are asked for, coverage waits for test.
 coverage:
+	status=0; \
 	$(PYTHON) scripts/coverage.py --tests dv/tests/tests.txt --known dv/tests/known_issues.txt \
 		--exclusions dv/coverage/exclusions.txt --config $(COVERAGE_CONFIG) \
-		--test-out $(BUILD)/test --out $(BUILD)/cov --jobs $(JOBS)
+		--test-out $(BUILD)/test --out $(BUILD)/cov --jobs $(JOBS) || status=1; \
+	$(PYTHON) scripts/coverage.py --tests dv/tests/tests.txt --known dv/tests/known_issues.txt \
+		--top tb_merge --filelist dv/merge/tb_merge.f --rtl rtl/sfj_merge.f --cover-lines 0 \
+		--exclusions dv/coverage/merge_exclusions.txt --points dv/coverage/merge_cover_points.txt \
+		--config $(COVERAGE_CONFIG) --test-out $(BUILD)/test --out $(BUILD)/cov/merge --jobs $(JOBS) \
+		|| status=1; \
+	exit $$status
 
 ifneq ($(filter test ci,$(MAKECMDGOALS)),)
 coverage: | test

@@ -44,7 +44,7 @@ def check_run(test, tests_dir, coverage):
     return (data, log), None
 
 
-def parse_cover_lines(log):
+def parse_cover_lines(log, expected_lines):
     """Counts of the testbench cover points in one log."""
     counts = collections.OrderedDict()
     lines = 0
@@ -68,8 +68,8 @@ def parse_cover_lines(log):
                     raise Failure(f"{log}: unparsed cover item '{item}'")
                 label = match.group(1).split(": ")[-1]
                 counts[label] = int(match.group(2))
-    if lines not in (0, COVER_LINES):
-        raise Failure(f"{log}: {lines} cover lines instead of {COVER_LINES}")
+    if lines not in (0, expected_lines):
+        raise Failure(f"{log}: {lines} cover lines instead of {expected_lines}")
     return counts, lines
 
 
@@ -180,7 +180,7 @@ def point_kind(keys):
 
 def unit_of(name):
     parts = name.split(os.sep)
-    if len(parts) < 3:
+    if len(parts) < 3 or parts[1] == "merge":
         return os.path.splitext(parts[-1])[0]
     return parts[1] if parts[1] == "common" else f"sfj_{parts[1]}"
 
@@ -197,6 +197,8 @@ def main():
     parser.add_argument("--top", default="tb_top")
     parser.add_argument("--filelist", default="dv/tb/tb_sim.f")
     parser.add_argument("--rtl", default="rtl/sfj_top.f")
+    parser.add_argument("--cover-lines", type=int, default=COVER_LINES,
+                        help="tb: cover lines that a passing run of the top prints")
     parser.add_argument("--out", default="build/cov")
     parser.add_argument("--test-out", default="build/test",
                         help="output folder of the test runs, whose coverage data is merged")
@@ -237,7 +239,7 @@ def coverage(args):
         raise Failure(f"{args.tests} lists no Verilator test")
     known = run_tests.parse_known(args.known)
     tests_dir = args.test_out
-    coverage = {"config": args.config, "top": args.top, "filelist": args.filelist}
+    coverage = run_tests.coverage_settings(args.config, [(args.top, args.filelist)])
     os.makedirs(args.out, exist_ok=True)
     say(f"coverage: {len(tests)} tests, {len(scope)} RTL files, {len(exclusions)} exclusions")
 
@@ -255,8 +257,7 @@ def coverage(args):
                    "--tests", args.tests, "--known", args.known, "--out", tests_dir,
                    "--jobs", str(args.jobs), "--sim", "verilator",
                    "--results", os.path.join(args.out, "runs.tsv"),
-                   "--coverage-config", args.config, "--coverage-top", args.top,
-                   "--coverage-filelist", args.filelist]
+                   "--coverage-config", args.config, "--coverage-build", args.top, args.filelist]
         for test in rerun:
             command += ["--only", test.name]
         subprocess.run(command)
@@ -352,9 +353,10 @@ def coverage(args):
         raise Failure(f"{merged} holds no line or branch point of the RTL")
 
     report = []
-    report.append(f"{'unit':<10} {'lines':>15} {'line %':>7} {'branches':>15} {'branch %':>8}")
+    width = max([10] + [len(unit) for unit in units])
+    report.append(f"{'unit':<{width}} {'lines':>15} {'line %':>7} {'branches':>15} {'branch %':>8}")
     for unit in units + ["total"]:
-        row = f"{unit:<10}"
+        row = f"{unit:<{width}}"
         if not any(totals[(unit, kind)][1] for kind in KINDS):
             report.append(f"{row} no points, only continuous assignments and instances")
             continue
@@ -363,7 +365,7 @@ def coverage(args):
             percent = 100.0 * hit / total if total else 100.0
             row += f" {hit:>7} / {total:<5} {percent:>7.1f}"
         report.append(row)
-    report.append(f"target     {args.target:.0f}% of lines and {args.target:.0f}% of branches, "
+    report.append(f"{'target':<{width}} {args.target:.0f}% of lines and {args.target:.0f}% of branches, "
                   f"{len(excluded)} points excluded by {args.exclusions}, "
                   f"ranges without counters in {args.config}")
 
@@ -376,7 +378,7 @@ def coverage(args):
     # Cover points of the test plan, from the data and from the run logs
     line_counts = set()
     for name in passed:
-        counts, lines = parse_cover_lines(found[name][1])
+        counts, lines = parse_cover_lines(found[name][1], args.cover_lines)
         line_counts.add(lines)
         for label, count in counts.items():
             cover[label] = cover.get(label, 0) + count

@@ -26,7 +26,8 @@ The runs share --jobs slots with the Verilator builds. A top's Verilator
 runs start as soon as its build is done, and the longest runs go first:
 by their time limit, which is set at three to four times the unloaded run
 time for the long tests, then by the crossings of their event file. With
---coverage-config, the build of --coverage-top also counts lines and
+--coverage-config, the build of each --coverage-build TOP FILELIST (by
+default --coverage-top from --coverage-filelist) also counts lines and
 branches, and each of its runs writes coverage.dat in its run folder with
 coverage.key, a hash of the sources, the build and the test's line, beside
 it when the run passes. A build is reused while its own key holds.
@@ -170,7 +171,8 @@ def build_key(test):
 # Sources that a Verilator run depends on, besides its own line of the test list
 DIGEST_FOLDERS = ("rtl", "dv", "include")
 DIGEST_SKIPPED = ("dv/tests/tests.txt", "dv/tests/known_issues.txt", "dv/coverage/exclusions.txt",
-                  "dv/coverage/cover_points.txt", "dv/formal", "dv/mutants")
+                  "dv/coverage/cover_points.txt", "dv/coverage/merge_exclusions.txt",
+                  "dv/coverage/merge_cover_points.txt", "dv/formal", "dv/mutants")
 digest_lock = threading.Lock()
 digest_cache = {}
 
@@ -196,10 +198,14 @@ def source_digest():
         return digest_cache["sources"]
 
 
+def coverage_settings(config, builds):
+    """Coverage options of a run: the configuration file and the (top, file list) builds it applies to."""
+    return {"config": config, "builds": [(top, os.path.normpath(filelist)) for top, filelist in builds]}
+
+
 def coverage_build(test, coverage):
     """Whether the build of this test counts lines and branches."""
-    return bool(coverage.get("config")) and (test.top, os.path.normpath(test.filelist)) == (
-        coverage["top"], os.path.normpath(coverage["filelist"]))
+    return bool(coverage.get("config")) and (test.top, os.path.normpath(test.filelist)) in coverage["builds"]
 
 
 def verilator_flags(test, coverage):
@@ -474,9 +480,12 @@ def main():
     parser.add_argument("--coverage-config", help="Verilator configuration file of the coverage build")
     parser.add_argument("--coverage-top", default="tb_top")
     parser.add_argument("--coverage-filelist", default="dv/tb/tb_sim.f")
+    parser.add_argument("--coverage-build", nargs=2, action="append", metavar=("TOP", "FILELIST"),
+                        help="a build that counts lines and branches (repeatable, "
+                             "default --coverage-top from --coverage-filelist)")
     args = parser.parse_args()
-    coverage = {"config": args.coverage_config, "top": args.coverage_top,
-                "filelist": args.coverage_filelist}
+    builds = args.coverage_build or [(args.coverage_top, args.coverage_filelist)]
+    coverage = coverage_settings(args.coverage_config, builds)
     if args.coverage_config and not os.path.exists(args.coverage_config):
         sys.exit(f"coverage configuration {args.coverage_config} is missing")
 

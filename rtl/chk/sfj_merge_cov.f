@@ -1,0 +1,2 @@
++incdir+rtl
+rtl/chk/sfj_merge_cov.sv

@@ -1,0 +1,398 @@
+// Merger cover points
+`include "sfj_merge_defs.vh"
+
+module sfj_merge_cov (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic [             `SFM_IN_W-1:0]    s_in_data,
+    input logic [            `SFM_PORTS-1:0]    s_in_valid,
+    input logic [            `SFM_PORTS-1:0]    s_in_first,
+    input logic                                 m_out_valid,
+    input logic                                 m_out_first,
+    input logic                                 s_apb_psel,
+    input logic                                 s_apb_penable,
+    input logic                                 s_apb_pwrite,
+    input logic [       `SFM_APB_ADDR_W-1:0]    s_apb_paddr,
+    input logic [                      31:0]    s_apb_pwdata,
+    input logic [                       3:0]    s_apb_pstrb,
+    input logic                                 s_apb_pready,
+    input logic [                      31:0]    s_apb_prdata,
+    input logic                                 s_apb_pslverr,
+    input logic [         `SFM_DELAYS_W-1:0]    cfg_delay,
+    input logic                                 rx_beat_valid,
+    input logic [       `SFM_BEAT_IDX_W-1:0]    rx_beat_index,
+    input logic [             `SFM_IN_W-1:0]    rx_beat_data,
+    input logic                                 rx_status_valid,
+    input logic [            `SFM_PORTS-1:0]    rx_status_present,
+    input logic [            `SFM_PORTS-1:0]    rx_status_excluded,
+    input logic [            `SFM_PORTS-1:0]    rx_status_bad,
+    input logic                                 sum_mht_valid,
+    input logic [`SFM_SIZES*`SFM_MHT_W-1:0]     sum_mht_x,
+    input logic [`SFM_SIZES*`SFM_MHT_W-1:0]     sum_mht_y
+);
+
+  import sfj_merge_chk_pkg::*;
+
+  localparam int PORTS = `SFM_PORTS;
+  localparam int SIZES = `SFM_SIZES;
+  localparam int BEAT_W = `SFM_BEAT_W;
+  localparam int XNUM_W = `SFM_XNUM_W;
+  localparam int MHT_W = `SFM_MHT_W;
+  localparam int LIST_BEAT_W = (LIST - 8) * JET_W;
+  localparam logic [MHT_W-1:0] MHT_TOP = MHT_W'(1 << 24);
+  localparam logic [MHT_W-1:0] MHT_BOTTOM = MHT_W'(-(1 << 24));
+
+  logic rst_n_past;
+  always_ff @(posedge clk) rst_n_past <= rst_n;
+
+  // Slot starts rebuilt from the pins
+  logic [PORTS-1:0] tap_valid;
+  logic [PORTS*XNUM_W-1:0] tap_xnum;
+  logic [PORTS-1:0] beat0;
+  logic start;
+  logic [4:0] since;
+  logic seen;
+  logic [19:1] hist;
+
+  sfj_merge_slot_ref u_slot (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_in_valid (s_in_valid),
+      .s_in_first (s_in_first),
+      .s_in_data  (s_in_data),
+      .s_cfg_delay(cfg_delay),
+      .tap_valid  (tap_valid),
+      .tap_xnum   (tap_xnum),
+      .beat0      (beat0),
+      .start      (start),
+      .since      (since),
+      .seen       (seen),
+      .hist       (hist)
+  );
+
+  // Absent ports
+  c_absent_p0 :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_status_valid && !rx_status_present[0]);
+
+  c_absent_p1 :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_status_valid && !rx_status_present[1]);
+
+  c_absent_p2 :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_status_valid && !rx_status_present[2]);
+
+  c_absent_p3 :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_status_valid && !rx_status_present[3]);
+
+  // Classify the crossing vote of four present ports
+  // The pattern is kept until the status pulse of its slot, which comes
+  // after the start of a back-to-back slot.
+  logic vote_3_1;
+  logic vote_2_2;
+  logic vote_2_1_1;
+  logic [2:0] vote_held;
+  logic [2:0] vote_slot;
+
+  always_comb begin
+    int agree[PORTS];
+    int pairs;
+    int singles;
+    int triples;
+    pairs = 0;
+    singles = 0;
+    triples = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      agree[p] = 0;
+      for (int q = 0; q < PORTS; q++) begin
+        if (tap_xnum[p*XNUM_W+:XNUM_W] == tap_xnum[q*XNUM_W+:XNUM_W]) agree[p]++;
+      end
+      if (agree[p] == 1) singles++;
+      if (agree[p] == 2) pairs++;
+      if (agree[p] == 3) triples++;
+    end
+    vote_3_1 = beat0 == 4'hF && triples == 3 && singles == 1;
+    vote_2_2 = beat0 == 4'hF && pairs == 4;
+    vote_2_1_1 = beat0 == 4'hF && pairs == 2 && singles == 2;
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) vote_held <= {vote_2_1_1, vote_2_2, vote_3_1};
+    if (hist[11]) vote_slot <= vote_held;
+  end
+
+  c_vote_3_1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  rx_status_valid && vote_slot[0] && $countones(rx_status_excluded) == 1);
+
+  c_vote_2_2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  rx_status_valid && vote_slot[1] && $countones(rx_status_excluded) == 2);
+
+  c_vote_2_1_1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  rx_status_valid && vote_slot[2] && $countones(rx_status_excluded) == 2);
+
+  // Valid of the present ports through the slot
+  logic [PORTS-1:0] slot_valid;
+  logic [PORTS-1:0] slot_valid_all;
+  logic [PORTS-1:0] valid_fall;
+  logic in_slot;
+
+  assign in_slot = since >= 5'd1 && since <= 5'd11;
+  assign valid_fall = in_slot ? slot_valid & ~tap_valid : '0;
+
+  always_ff @(posedge clk) begin
+    if (start) slot_valid <= beat0;
+    else if (in_slot) slot_valid <= slot_valid & tap_valid;
+    if (since == 5'd11) slot_valid_all <= slot_valid & tap_valid;
+  end
+
+  c_bad_crc :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  rx_status_valid && |(rx_status_bad & slot_valid_all & rx_status_present & ~rx_status_excluded));
+
+  c_valid_fall_b1 :
+  cover property (@(posedge clk) disable iff (!rst_n) since == 5'd1 && |valid_fall);
+
+  c_valid_fall_b2 :
+  cover property (@(posedge clk) disable iff (!rst_n) since == 5'd2 && |valid_fall);
+
+  c_valid_fall_b3 :
+  cover property (@(posedge clk) disable iff (!rst_n) since == 5'd3 && |valid_fall);
+
+  c_valid_fall_b4 :
+  cover property (@(posedge clk) disable iff (!rst_n) since == 5'd4 && |valid_fall);
+
+  c_valid_fall_b5 :
+  cover property (@(posedge clk) disable iff (!rst_n) since == 5'd5 && |valid_fall);
+
+  c_valid_fall_b6 :
+  cover property (@(posedge clk) disable iff (!rst_n) since == 5'd6 && |valid_fall);
+
+  c_valid_fall_b7 :
+  cover property (@(posedge clk) disable iff (!rst_n) since == 5'd7 && |valid_fall);
+
+  c_valid_fall_b8 :
+  cover property (@(posedge clk) disable iff (!rst_n) since == 5'd8 && |valid_fall);
+
+  c_valid_fall_b9 :
+  cover property (@(posedge clk) disable iff (!rst_n) since == 5'd9 && |valid_fall);
+
+  c_valid_fall_b10 :
+  cover property (@(posedge clk) disable iff (!rst_n) since == 5'd10 && |valid_fall);
+
+  c_valid_fall_b11 :
+  cover property (@(posedge clk) disable iff (!rst_n) since == 5'd11 && |valid_fall);
+
+  // Unsorted lists of included ports
+  logic [BEAT_W*PORTS-1:0] rx_beat_data_q;
+  logic [PORTS-1:0] list_unsorted;
+
+  always_ff @(posedge clk) rx_beat_data_q <= rx_beat_data;
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      list_unsorted[p] = !port_list_in_order({rx_beat_data[p*BEAT_W+:LIST_BEAT_W],
+                                              rx_beat_data_q[p*BEAT_W+:BEAT_W]}, 2'(unsigned'(p)));
+    end
+  end
+
+  c_unsorted_s0 :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_beat_valid && rx_beat_index == 4'd3 && |list_unsorted);
+
+  c_unsorted_s1 :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_beat_valid && rx_beat_index == 4'd5 && |list_unsorted);
+
+  c_unsorted_s2 :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_beat_valid && rx_beat_index == 4'd7 && |list_unsorted);
+
+  // Ignored beat 0 by offset
+  logic ignored;
+  logic ignored_last_q;
+  assign ignored = in_slot && |beat0;
+
+  always_ff @(posedge clk) ignored_last_q <= ignored && since == 5'd11;
+
+  c_offset_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) ignored && since == 5'd1);
+
+  c_offset_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) ignored && since == 5'd2);
+
+  c_offset_3 :
+  cover property (@(posedge clk) disable iff (!rst_n) ignored && since == 5'd3);
+
+  c_offset_4 :
+  cover property (@(posedge clk) disable iff (!rst_n) ignored && since == 5'd4);
+
+  c_offset_5 :
+  cover property (@(posedge clk) disable iff (!rst_n) ignored && since == 5'd5);
+
+  c_offset_6 :
+  cover property (@(posedge clk) disable iff (!rst_n) ignored && since == 5'd6);
+
+  c_offset_7 :
+  cover property (@(posedge clk) disable iff (!rst_n) ignored && since == 5'd7);
+
+  c_offset_11 :
+  cover property (@(posedge clk) disable iff (!rst_n) ignored && since == 5'd11);
+
+  c_beat0_after_last :
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past) start && since == 5'd12 && ignored_last_q);
+
+  // DELAY change while frames arrive
+  logic [`SFM_DELAYS_W-1:0] cfg_delay_q;
+  always_ff @(posedge clk) cfg_delay_q <= cfg_delay;
+
+  c_delay_change :
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+                  cfg_delay != cfg_delay_q && (in_slot || start || |s_in_valid));
+
+  // Gaps between slots
+  c_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) start && seen && since == 5'd12);
+
+  c_gap_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) start && seen && since == 5'd13);
+
+  c_gap_2_to_11 :
+  cover property (@(posedge clk) disable iff (!rst_n) start && seen && since >= 5'd14 && since <= 5'd23);
+
+  c_gap_12_or_more :
+  cover property (@(posedge clk) disable iff (!rst_n) start && seen && since >= 5'd24);
+
+  // Resets in a slot and in an output frame
+  logic [3:0] out_count;
+  always_ff @(posedge clk) begin
+    if (!rst_n || !m_out_valid) out_count <= '0;
+    else if (m_out_first) out_count <= 4'd1;
+    else if (out_count != 4'd15) out_count <= out_count + 4'd1;
+  end
+
+  c_reset_in_slot :
+  cover property (@(posedge clk) !rst_n && rst_n_past && (in_slot || start));
+
+  c_reset_in_frame :
+  cover property (@(posedge clk) !rst_n && rst_n_past && m_out_valid && (m_out_first || out_count != 4'd11));
+
+  // APB setup in the first clock after reset, completed
+  logic setup;
+  logic setup_after_reset;
+  assign setup = s_apb_psel && !s_apb_penable;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) setup_after_reset <= 1'b0;
+    else if (setup) setup_after_reset <= !rst_n_past;
+  end
+
+  c_apb_after_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) s_apb_pready && setup_after_reset);
+
+  // Saturated counter read, then CNT_CLEAR
+  logic [`SFM_APB_ADDR_W-1:2] access_addr;
+  logic access_write;
+  logic access_clear;
+  logic saturated_read;
+  logic counter_addr;
+
+  assign counter_addr = access_addr >= 14'h10 && access_addr <= 14'h1B;
+
+  always_ff @(posedge clk) begin
+    if (setup) begin
+      access_addr  <= s_apb_paddr[`SFM_APB_ADDR_W-1:2];
+      access_write <= s_apb_pwrite;
+      access_clear <= s_apb_pwdata[0] && s_apb_pstrb[0];
+    end
+    if (!rst_n) saturated_read <= 1'b0;
+    else if (s_apb_pready && !s_apb_pslverr && !access_write && counter_addr && s_apb_prdata == 32'h0000FFFF)
+      saturated_read <= 1'b1;
+  end
+
+  c_saturated_clear :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  s_apb_pready && !s_apb_pslverr && access_write && access_addr == 14'h1 && access_clear &&
+                  saturated_read);
+
+  // Vector sums at the ends of the range
+  logic mht_top;
+  logic mht_bottom;
+  always_comb begin
+    mht_top = 1'b0;
+    mht_bottom = 1'b0;
+    for (int s = 0; s < SIZES; s++) begin
+      if (sum_mht_x[s*MHT_W+:MHT_W] == MHT_TOP || sum_mht_y[s*MHT_W+:MHT_W] == MHT_TOP) mht_top = 1'b1;
+      if (sum_mht_x[s*MHT_W+:MHT_W] == MHT_BOTTOM || sum_mht_y[s*MHT_W+:MHT_W] == MHT_BOTTOM) mht_bottom = 1'b1;
+    end
+  end
+
+  c_mht_top :
+  cover property (@(posedge clk) disable iff (!rst_n) sum_mht_valid && mht_top);
+
+  c_mht_bottom :
+  cover property (@(posedge clk) disable iff (!rst_n) sum_mht_valid && mht_bottom);
+
+  // Rounding ties of the exact sums
+  logic tie_even_now;
+  logic tie_odd_now;
+  logic tie_even;
+  logic tie_odd;
+
+  always_comb begin
+    logic signed [`SFM_MHT_SUM_W-1:0] sum;
+    tie_even_now = 1'b0;
+    tie_odd_now = 1'b0;
+    for (int s = 0; s < SIZES; s++) begin
+      sum = vector_sum(rx_beat_data, s);
+      if (sum[`SFM_MHT_FRAC-1:0] == 10'd512) begin
+        if (sum[`SFM_MHT_FRAC]) tie_odd_now = 1'b1;
+        else tie_even_now = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rx_beat_valid && rx_beat_index == `SFM_BEAT_MHT_X) begin
+      tie_even <= tie_even_now;
+      tie_odd  <= tie_odd_now;
+    end else if (rx_beat_valid && rx_beat_index == `SFM_BEAT_MHT_Y) begin
+      tie_even <= tie_even || tie_even_now;
+      tie_odd  <= tie_odd || tie_odd_now;
+    end
+  end
+
+  c_tie_even :
+  cover property (@(posedge clk) disable iff (!rst_n) sum_mht_valid && tie_even);
+
+  c_tie_odd :
+  cover property (@(posedge clk) disable iff (!rst_n) sum_mht_valid && tie_odd);
+
+endmodule
+
+bind sfj_merge sfj_merge_cov u_sfj_merge_cov (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .s_in_data         (s_in_data),
+    .s_in_valid        (s_in_valid),
+    .s_in_first        (s_in_first),
+    .m_out_valid       (m_out_valid),
+    .m_out_first       (m_out_first),
+    .s_apb_psel        (s_apb_psel),
+    .s_apb_penable     (s_apb_penable),
+    .s_apb_pwrite      (s_apb_pwrite),
+    .s_apb_paddr       (s_apb_paddr),
+    .s_apb_pwdata      (s_apb_pwdata),
+    .s_apb_pstrb       (s_apb_pstrb),
+    .s_apb_pready      (s_apb_pready),
+    .s_apb_prdata      (s_apb_prdata),
+    .s_apb_pslverr     (s_apb_pslverr),
+    .cfg_delay         (u_csr.m_cfg_delay),
+    .rx_beat_valid     (u_rx.m_beat_valid),
+    .rx_beat_index     (u_rx.m_beat_index),
+    .rx_beat_data      (u_rx.m_beat_data),
+    .rx_status_valid   (u_rx.m_status_valid),
+    .rx_status_present (u_rx.m_status_present),
+    .rx_status_excluded(u_rx.m_status_excluded),
+    .rx_status_bad     (u_rx.m_status_bad),
+    .sum_mht_valid     (u_sum.m_mht_valid),
+    .sum_mht_x         (u_sum.m_mht_x),
+    .sum_mht_y         (u_sum.m_mht_y)
+);
