@@ -1,0 +1,690 @@
+#!/usr/bin/env python3
+"""sandflat-jf four-instance and merger scenario generator
+
+Usage: gen_chip4.py --scenario NAME [--seed N] [--crossings K] --out-dir DIR [--model]
+
+Instance p takes global columns 16p-6 to 16p+21 as its sector columns 0 to
+27 and drives port p of the merger. The WORD records of merge_events.txt are
+the frames that the instance model expects, so the instance model always
+runs; --model adds the merger model, its check and the global check.
+
+Scenarios and their named seeds:
+
+  chip4_clean  71  jets on the three boundaries between instances and
+                   deposits across them, towers in the outer halos, more
+                   than 12 jets in a crossing, then K random crossings
+                   (default 8)
+  chip4_reset  72  one instance reset in mid-traffic, its frame cut in
+                   the slot of the reset and no frame after it
+  chip4_delay  73  one instance's orbit marker and lanes late by k clocks
+                   (1 to 7), the DELAY of the other three ports set to k
+"""
+
+import argparse
+import copy
+import os
+import subprocess
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import check_chip  # noqa: E402
+import gen_chip  # noqa: E402
+import gen_scenario  # noqa: E402
+import sfj_events  # noqa: E402
+from gen_scenario import CNT_THR, CTRL, LATENCY, MHT_COS, MHT_SIN, RESYNC, STATUS, SUM_THR, SWAP_REQ  # noqa: E402
+from sfj_events import LANES, ROWS, SLOT_CLOCKS  # noqa: E402
+
+INSTANCES = 4
+CORE_COLS = 16
+HALO = 6
+REGION_COLS = INSTANCES * CORE_COLS
+PLANE_COLS = REGION_COLS + 2 * HALO
+REGION_CORE = range(HALO, HALO + REGION_COLS)
+SIZES = check_chip.SIZES
+LIST_LENGTH = 12
+BEATS = 12
+MERGE_LATENCY = 16
+INSTANCE_FIRST_BEAT = check_chip.FIRST_BEAT
+SEEDS = {"chip4_clean": 71, "chip4_reset": 72, "chip4_delay": 73}
+CLEAN_LIMIT = gen_chip.CLEAN_LIMIT
+MERGE_RESET_CLOCKS = 4
+MERGE_APB_SPACING = 4
+PRINT_LIMIT = 30
+
+# Merger registers
+SFM_ID = 0x0000
+SFM_STATUS = 0x0008
+SFM_CTRL = 0x0004
+
+
+def SFM_DELAY(p):
+    return 0x0010 + 4 * p
+
+
+def SFM_OFFSET(p):
+    return 0x0020 + 4 * p
+
+
+def SFM_ABSENT(p):
+    return 0x0040 + 4 * p
+
+
+def SFM_EXCLUDED(p):
+    return 0x0050 + 4 * p
+
+
+def SFM_BAD(p):
+    return 0x0060 + 4 * p
+
+
+# Widen the plane of gen_chip's helpers, which read its width at call time. This
+# holds for the whole process, so gen_chip's two-instance scenarios cannot run beside it.
+gen_chip.GLOBAL_COLS = PLANE_COLS
+
+
+def at(column):
+    """Plane index of a global column, -6 to 69."""
+    return column + HALO
+
+
+def region_config():
+    config = gen_chip.reset_config()
+    config["mht_cos"] = np.zeros(REGION_COLS, np.int64)
+    config["mht_sin"] = np.zeros(REGION_COLS, np.int64)
+    config["cnt_thr"] = np.zeros((SIZES, 4), np.int64)
+    return config
+
+
+class Chip4(gen_chip.Chip):
+    """One global event over 76 columns, split into the event files of four instances."""
+
+    def __init__(self, name, seed, slots):
+        super().__init__(name, seed, slots)
+        self.skew = self.rng.integers(0, 7, (INSTANCES, LANES))
+        self.shadow = region_config()
+        self.active = [region_config() for _ in range(slots)]
+        # Write data of each instance where they differ, by slot, phase and address
+        self.instance_data = {}
+        self.delay = [0] * INSTANCES
+        self.resets = {}
+        self.merge = MergeEvents()
+
+    def write(self, clock, addr, data):
+        if 0x70 <= addr < 0xA0:
+            self.shadow["cnt_thr"][(addr - 0x70) // 16, (addr - 0x70) % 16 // 4] = data
+            return self.timing.write(clock, addr, data)
+        return super().write(clock, addr, data)
+
+    def write_table(self, clock, table, c, codes):
+        """Missing-HT entry c of every instance, instance p for global column 16p + c."""
+        addr = (MHT_COS if table == "mht_cos" else MHT_SIN)(c)
+        for p in range(INSTANCES):
+            self.shadow[table][CORE_COLS * p + c] = codes[p]
+        self.instance_data[self.timing.events.locate(clock) + (addr,)] = list(codes)
+        return self.timing.write(clock, addr, codes[0])
+
+    def occupancy(self, slot, words):
+        jets = check_chip.reference(words, self.active[slot], REGION_CORE)
+        counts = np.zeros((INSTANCES, SIZES), int)
+        for s, _, x in jets:
+            counts[(x - HALO) // CORE_COLS, s] += 1
+        return counts.max(), len(jets)
+
+    def instance_events(self, p):
+        events = copy.deepcopy(self.timing.events)
+        first = CORE_COLS * p
+        events.towers[:] = np.transpose(self.plane[:, :, first : first + LANES], (0, 2, 1))
+        events.skew[:] = self.skew[p]
+        events.idle += self.delay[p]
+        for k, slot in enumerate(events.slots):
+            slot.apb = [(phase, kind, addr, self.instance_data.get((k, phase, addr), [data] * INSTANCES)[p], strobe)
+                        for phase, kind, addr, data, strobe in slot.apb]
+        if p in self.resets:
+            slot, phase, count = self.resets[p]
+            events.slots[slot].resets.append((phase, count))
+            events.slots[slot].comments.append(f"instance {p} reset for {count} clocks from phase {phase}")
+        events.comments = [f"generated by gen_chip4.py --scenario {self.name} --seed {self.seed}",
+                           f"instance {p}: global columns {first - HALO} to {first - HALO + LANES - 1}"]
+        if self.delay[p]:
+            events.comments.append(f"orbit marker and lanes {self.delay[p]} clocks later than the other instances")
+        return events
+
+    def first_beat(self, slot, p):
+        """Clock of beat 0 of instance p's frame of a slot, on its pins."""
+        return self.clock(slot) + self.delay[p] + INSTANCE_FIRST_BEAT
+
+
+class MergeEvents:
+    """Reset and APB records of the merger; the WORD records come from the instance frames."""
+
+    def __init__(self):
+        self.reset = [(0, MERGE_RESET_CLOCKS - 1)]
+        self.apb = []
+
+    def free(self, clock):
+        while any(abs(clock - setup) < MERGE_APB_SPACING for setup, *_ in self.apb):
+            clock += 1
+        return clock
+
+    def read(self, clock, addr):
+        clock = self.free(clock)
+        self.apb.append((clock, "R", addr, 0, 0))
+        return clock + MERGE_APB_SPACING
+
+    def write(self, clock, addr, data, strobe=0xF):
+        clock = self.free(clock)
+        self.apb.append((clock, "W", addr, data, strobe))
+        return clock + MERGE_APB_SPACING
+
+    def write_file(self, path, clocks, words, comments):
+        records = [(t, 0, f"WORD {t} {p} {v} {f} {data:064x}") for t, p, v, f, data in words]
+        for clock, kind, addr, data, strobe in self.apb:
+            if kind == "W":
+                records.append((clock, 1, f"APB {clock} W {addr:04x} {data:08x} {strobe:x}"))
+            else:
+                records.append((clock, 1, f"APB {clock} R {addr:04x}"))
+        records.sort()
+        with open(path, "w") as out:
+            for comment in comments:
+                out.write(f"# {comment}\n")
+            out.write(f"CLOCKS {clocks}\n")
+            for first, last in self.reset:
+                out.write(f"RESET {first} {last}\n")
+            for _, _, text in records:
+                out.write(text + "\n")
+
+
+# Crossings
+
+def lone_towers(cells):
+    et = gen_chip.empty()
+    for row, column, value in cells:
+        et[row, at(column)] = value
+    return et
+
+
+def directed_clean():
+    """Hand-placed crossings on the instance boundaries and in the outer halos."""
+    cases = []
+    et = gen_chip.empty()
+    for row, column in ((20, 15), (10, 16), (20, 31), (30, 32), (5, 47), (15, 48)):
+        gen_chip.compact(et, row, at(column), 300, 90)
+    cases.append((et, "compact jets on both sides of the three boundaries"))
+    et = gen_chip.empty()
+    et[20, at(15) : at(17)] = 500
+    et[8, at(31) : at(33)] = 400
+    et[33, at(47) : at(49)] = 600
+    cases.append((et, "plateaus of two towers across each boundary, one candidate on the lower column"))
+    et = gen_chip.empty()
+    et[10:12, at(15) : at(17)] = 300
+    et[25:27, at(31) : at(33)] = 300
+    et[3:5, at(47) : at(49)] = 300
+    cases.append((et, "2x2 plateaus across each boundary"))
+    et = gen_chip.empty()
+    for row, column in ((20, 14), (20, 17), (6, 30), (6, 33), (30, 46), (30, 49)):
+        gen_chip.compact(et, row, at(column), 400, 100)
+    cases.append((et, "jets three columns apart across each boundary"))
+    et = gen_chip.empty()
+    for row, column in ((0, 16), (39, 15), (0, 31), (39, 32), (0, 48), (39, 47)):
+        gen_chip.compact(et, row, at(column), 300, 80)
+    cases.append((et, "jets at the eta edges on the boundaries"))
+    et = gen_chip.empty()
+    gen_chip.compact(et, 10, at(-3), 700, 150)
+    gen_chip.compact(et, 10, at(0), 300, 80)
+    gen_chip.compact(et, 25, at(66), 700, 150)
+    gen_chip.compact(et, 25, at(63), 300, 80)
+    et[33, at(-1)] = 1023
+    gen_chip.compact(et, 33, at(1), 250, 60)
+    et[5, at(64)] = 1023
+    gen_chip.compact(et, 5, at(62), 250, 60)
+    cases.append((et, "halo jets at -3 and 66 beside jets on 0 and 63, saturated halo towers at -1 and 64"))
+    et = gen_chip.empty()
+    for row, column in ((12, -6), (20, -4), (28, -1), (12, 69), (20, 67), (28, 64)):
+        gen_chip.compact(et, row, at(column), 500, 100)
+    gen_chip.compact(et, 20, at(1), 200, 40)
+    gen_chip.compact(et, 20, at(62), 200, 40)
+    cases.append((et, "jets on every kind of outer halo column, core jets on 1 and 62"))
+    cells = []
+    for p in range(INSTANCES):
+        for k, (row, offset) in enumerate(((4, 2), (14, 8), (24, 13), (34, 5))):
+            cells.append((row, CORE_COLS * p + offset, 40 + 20 * k + 5 * p))
+    cases.append((lone_towers(cells), "16 lone towers, four an instance: the merged lists keep the best 12"))
+    cells = [(18, CORE_COLS * p + 9, 333) for p in range(INSTANCES)]
+    cells += [(30, CORE_COLS * p + 3, 333) for p in (3, 1)]
+    cells += [(7, 63, 120), (7, 0, 120)]
+    cases.append((lone_towers(cells), "equal ET in one row of every instance and across rows and the region edges"))
+    words = [gen_scenario.pack(et) for et, _ in cases]
+    words[0][20, at(16)] |= 1 << 10
+    words[5][12, at(-2)] |= 1 << 10
+    texts = [text for _, text in cases]
+    texts[0] += ", a bad tower at (20,16) in two windows"
+    texts[5] += ", a bad halo tower at (12,-2)"
+    rng = np.random.default_rng(SEEDS["chip4_clean"])
+    for row, column in ((14.3, 15.5), (26.0, 31.6), (8.6, 47.4), (31.2, 0.4), (17.0, 62.7)):
+        et = rng.poisson(0.3, (ROWS, PLANE_COLS)).astype(np.int64)
+        gen_chip.gaussian(et, row, at(column), 700, 1.1)
+        words.append(gen_scenario.pack(et))
+        texts.append(f"Gaussian jet at ({row},{column})")
+    return list(zip(words, texts))
+
+
+def random_crossing(rng):
+    near = at(float(rng.choice([15.5, 31.5, 47.5, 0.0, 63.0])))
+    return gen_chip.random_plane(rng, near=near, jets=(4, 12))
+
+
+# Scenarios
+
+def configure(chip, rng):
+    """Missing-HT tables, SUM_THR and CNT_THR written before the lock; return the lock slot."""
+    codes = {table: rng.integers(0, 0x1000, (INSTANCES, CORE_COLS)) for table in ("mht_cos", "mht_sin")}
+    codes["mht_cos"][0, 3] = codes["mht_sin"][2, 9] = gen_scenario.MHT_NEGATIVE_MOST
+    codes["mht_sin"][1, 0] = codes["mht_cos"][3, 15] = gen_scenario.MHT_POSITIVE_MOST
+    pairs = [(SUM_THR(s), int(rng.integers(0, 200))) for s in range(SIZES)]
+    for s in range(SIZES):
+        thresholds = np.sort(rng.integers(0, 1500, 4))
+        pairs += [(CNT_THR(s, k), int(thresholds[k])) for k in range(4)]
+    clock = chip.clock(0, 4)
+    for table in ("mht_cos", "mht_sin"):
+        for c in range(CORE_COLS):
+            clock = chip.write_table(chip.timing.free(clock), table, c, [int(v) for v in codes[table][:, c]])
+    clock = chip.writes(clock, pairs)
+    request = chip.write(chip.timing.free(clock), CTRL, SWAP_REQ)
+    return (request + 2 - chip.clock(0)) // SLOT_CLOCKS + 2
+
+
+def start(name, seed, data_slots):
+    """A chip whose configuration is swapped in at the lock, and the slot of the lock."""
+    probe = Chip4(name, seed, 64)
+    lock = configure(probe, np.random.default_rng(seed + 1000))
+    chip = Chip4(name, seed, lock + data_slots + 1)
+    if configure(chip, np.random.default_rng(seed + 1000)) != lock:
+        raise ValueError(f"{name}: the configuration moved the lock")
+    chip.timing.swen(lock, 1)
+    chip.lock(lock)
+    chip.swap(lock)
+    chip.note(lock, "lock, tables and thresholds swapped in")
+    chip.timing.read(chip.clock(lock, 5), STATUS)
+    chip.timing.read(chip.clock(lock + 1, 5), MHT_COS(3))
+    return chip, lock
+
+
+def finish(chip):
+    """Read ID and LATENCY, and end the traffic with a resync in the last slot so that the outputs go quiet."""
+    last = chip.slots - 1
+    chip.timing.read(chip.timing.free(chip.clock(last - 2, 3)), gen_chip.ID)
+    chip.timing.read(chip.timing.free(chip.clock(last - 1, 3)), LATENCY)
+    setup = chip.timing.free(chip.clock(last, 0))
+    if chip.timing.events.locate(setup + 3)[0] != last:
+        raise ValueError(f"{chip.name}: the RESYNC write does not act in the last slot")
+    chip.write(setup, CTRL, RESYNC)
+    chip.note(last, "RESYNC: the last crossing issued, no marker follows")
+
+
+def fill(chip, first, cases, count):
+    for k, (words, text) in enumerate(cases):
+        most, _ = chip.occupancy(first + k, words)
+        if most > CLEAN_LIMIT:
+            raise ValueError(f"{chip.name}: directed case '{text}' has {most} candidates in one instance")
+        chip.plane[first + k] = words
+        chip.note(first + k, text)
+    for k in range(first + len(cases), first + len(cases) + count):
+        chip.place(k, lambda: random_crossing(chip.rng), CLEAN_LIMIT)
+
+
+def merge_reads(chip, first_clock, last_clock):
+    merge = chip.merge
+    merge.read(MERGE_RESET_CLOCKS, SFM_ID)
+    merge.read(first_clock + MERGE_LATENCY, SFM_STATUS)
+    merge.read(first_clock + SLOT_CLOCKS + MERGE_LATENCY, SFM_STATUS)
+    merge.read(first_clock + 2 * SLOT_CLOCKS + MERGE_LATENCY + 1, SFM_STATUS)
+    clock = last_clock
+    for p in range(INSTANCES):
+        for addr in (SFM_OFFSET(p), SFM_ABSENT(p), SFM_EXCLUDED(p), SFM_BAD(p)):
+            clock = merge.read(clock, addr)
+    return merge.read(clock, SFM_STATUS)
+
+
+def scenario_chip4_clean(name, seed, crossings):
+    cases = directed_clean()
+    count = 8 if crossings is None else crossings
+    chip, lock = start(name, seed, len(cases) + count)
+    fill(chip, lock, cases, count)
+    finish(chip)
+    merge_reads(chip, chip.first_beat(lock, 0), chip.first_beat(chip.slots - 1, 0) + 40)
+    return chip
+
+
+def scenario_chip4_reset(name, seed, crossings):
+    count = 14 if crossings is None else crossings
+    if count < 11:
+        raise ValueError(f"{name}: the reset needs at least 11 crossings")
+    chip, lock = start(name, seed, count)
+    fill(chip, lock, [], count)
+    rng = chip.rng
+    instance = int(rng.integers(INSTANCES))
+    cut_slot = lock + int(rng.integers(3, count - 7))
+    beat = int(rng.integers(1, 10))
+    length = int(rng.integers(1, 7))
+    slot, phase = chip.timing.events.locate(chip.first_beat(cut_slot, instance) + beat)
+    chip.resets[instance] = (slot, phase, length)
+    chip.reset_instance = (instance, cut_slot, beat)
+    chip.note(cut_slot, f"instance {instance} is reset in beat {beat} of this crossing's frame")
+    finish(chip)
+    first = chip.first_beat(lock, 0)
+    cut = chip.first_beat(cut_slot, 0) + MERGE_LATENCY
+    merge = chip.merge
+    merge.read(cut + 1, SFM_BAD(instance))
+    merge.read(cut + 5, SFM_STATUS)
+    merge.read(cut + 12 + 1, SFM_ABSENT(instance))
+    merge.write(cut + 40, SFM_CTRL, 1)
+    merge.read(cut + 48, SFM_BAD(instance))
+    merge_reads(chip, first, chip.first_beat(chip.slots - 1, 0) + 40)
+    print(f"gen_chip4: instance {instance} reset in beat {beat} of the frame of slot {cut_slot} "
+          f"for {length} clocks", flush=True)
+    return chip
+
+
+def scenario_chip4_delay(name, seed, crossings):
+    count = 10 if crossings is None else crossings
+    chip, lock = start(name, seed, count)
+    fill(chip, lock, [], count)
+    rng = chip.rng
+    late = int(rng.integers(INSTANCES))
+    delay = int(rng.integers(1, 8))
+    chip.delay[late] = delay
+    chip.note(lock, f"instance {late} runs {delay} clocks late, DELAY of the other ports {delay}")
+    finish(chip)
+    merge = chip.merge
+    clock = MERGE_RESET_CLOCKS
+    for p in range(INSTANCES):
+        if p != late:
+            clock = merge.write(clock, SFM_DELAY(p), delay)
+    for p in range(INSTANCES):
+        clock = merge.read(clock, SFM_DELAY(p))
+    merge_reads(chip, chip.first_beat(lock, late), chip.first_beat(chip.slots - 1, late) + 40)
+    print(f"gen_chip4: instance {late} late by {delay} clocks", flush=True)
+    return chip
+
+
+SCENARIOS = {
+    "chip4_clean": scenario_chip4_clean,
+    "chip4_reset": scenario_chip4_reset,
+    "chip4_delay": scenario_chip4_delay,
+}
+
+
+# Instance frames to merger words
+
+def read_instance_frames(path):
+    """Beats of every frame of an instance expected file, by the clock of beat 0."""
+    frames = {}
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split("#", 1)[0].split()
+            if not fields or fields[0] not in ("F", "C"):
+                continue
+            if fields[0] == "F":
+                if len(fields) != 2 + BEATS:
+                    raise ValueError(f"{path}:{number}: an F record needs a clock and 12 beats")
+                beats = fields[2:]
+            else:
+                count = int(fields[2])
+                if len(fields) != 3 + count:
+                    raise ValueError(f"{path}:{number}: a C record needs a clock, a count and its beats")
+                beats = fields[3:]
+            frames[int(fields[1])] = [int(beat, 16) for beat in beats]
+    return frames
+
+
+def merge_words(frames):
+    words = []
+    for p, by_clock in enumerate(frames):
+        for clock, beats in by_clock.items():
+            for b, data in enumerate(beats):
+                words.append((clock + b, p, 1, int(b == 0), data))
+    return words
+
+
+# Check of the merged frames against the global plane
+
+def read_merged_frames(path):
+    outputs = {}
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split("#", 1)[0].split()
+            if not fields or fields[0] != "OUT":
+                continue
+            if len(fields) != 4 or len(fields[3]) != 64:
+                raise ValueError(f"{path}:{number}: unparsed OUT record")
+            outputs[int(fields[1])] = (int(fields[2]), int(fields[3], 16))
+    frames = {}
+    for clock in sorted(outputs):
+        first, _ = outputs[clock]
+        if first:
+            frames[clock] = [outputs.get(clock + b, (0, None))[1] for b in range(BEATS)]
+    stray = set(outputs) - {c + b for c in frames for b in range(BEATS)}
+    return frames, sorted(stray)
+
+
+def lane(beat, index):
+    return (beat >> (64 * index)) & ((1 << 64) - 1)
+
+
+def merged_entries(beats, s):
+    entries = []
+    for i in range(LIST_LENGTH):
+        word = (lane(beats[2 + 2 * s + i // 8], (i % 8) // 2) >> (32 * (i % 2))) & 0xFFFFFFFF
+        entries.append(word)
+    return entries
+
+
+def jet_word(et, row, column, saturated, suspect):
+    return (1 << 28) | (int(suspect) << 27) | (int(saturated) << 26) | (column << 20) | (row << 14) | et
+
+
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+class GlobalCheck:
+    def __init__(self, chip):
+        self.chip = chip
+        self.failures = 0
+        self.frames = 0
+        self.jets = 0
+        self.complete = 0
+        self.truncated = 0
+        self.fraction_sums = 0
+
+    def fail(self, text):
+        self.failures += 1
+        if self.failures <= PRINT_LIMIT:
+            print(f"gen_chip4: FAIL: {text}", flush=True)
+
+    def ports(self, slot):
+        """Included and bad ports of a slot, from the scenario alone."""
+        included, bad = [], []
+        reset = getattr(self.chip, "reset_instance", None)
+        for p in range(INSTANCES):
+            if reset and reset[0] == p and slot >= reset[1]:
+                if slot == reset[1]:
+                    included.append(p)
+                    bad.append(p)
+                continue
+            included.append(p)
+        return included, bad
+
+    def frame(self, slot, clock, beats):
+        chip = self.chip
+        config = chip.active[slot]
+        jets = check_chip.reference(chip.plane[slot], config, REGION_CORE)
+        included, bad = self.ports(slot)
+        where = f"slot {slot}, merged frame at {clock}"
+        header = lane(beats[0], 0)
+        xnum = chip.timing.events.slots[slot].xnum
+        present = sum(1 << p for p in included)
+        expect = xnum | present << 16 | sum(1 << p for p in bad) << 24
+        if header != expect:
+            self.fail(f"{where}: beat 0 lane 0 {header:016x}, the scenario gives {expect:016x}")
+        if any(lane(beats[0], index) for index in (1, 2, 3)):
+            self.fail(f"{where}: lane flags set without lane faults")
+        owner = {key: (key[2] - HALO) // CORE_COLS for key in jets}
+        for s in range(SIZES):
+            entries = merged_entries(beats, s)
+            good = {key: value for key, value in jets.items()
+                    if key[0] == s and owner[key] in included and owner[key] not in bad}
+            expected = [jet_word(et, row, x - HALO, sat, has_bad)
+                        for (_, row, x), (et, sat, has_bad) in good.items()]
+            # Jets of a bad port count where they arrived, and must be real and suspect
+            for word in entries:
+                if not word >> 28 & 1:
+                    continue
+                column = word >> 20 & 0x3F
+                if column // CORE_COLS not in bad:
+                    continue
+                key = (s, word >> 14 & 0x3F, column + HALO)
+                if key not in jets:
+                    self.fail(f"{where}: size {s} entry {word:08x} of bad port {column // CORE_COLS} "
+                              f"is not a jet of the plane")
+                    continue
+                et, sat, _ = jets[key]
+                expected.append(jet_word(et, key[1], column, sat, True))
+            expected.sort(key=lambda w: (-(w & 0x3FFF), w >> 14 & 0x3F, w >> 20 & 0x3F))
+            if len(expected) > LIST_LENGTH:
+                self.truncated += 1
+            else:
+                self.complete += 1
+            expected = (expected + [0] * LIST_LENGTH)[:LIST_LENGTH]
+            for i, (seen, want) in enumerate(zip(entries, expected)):
+                if seen != want:
+                    self.fail(f"{where}: size {s} entry {i} is {seen:08x}, the global plane gives {want:08x}")
+            self.jets += sum(1 for w in expected if w)
+            if bad:
+                continue
+
+            # Sums, counts and vectors of the included cores
+            counted = [(key, value) for key, value in good.items() if value[0] >= config["sum_thr"][s]]
+            total = sum(value[0] for _, value in counted)
+            counts = [sum(1 for value in good.values() if value[0] >= config["cnt_thr"][s][k]) for k in range(4)]
+            sums = lane(beats[1], s)
+            seen = [sums & 0x7FFFFF] + [sums >> (24 + 10 * k) & 0x3FF for k in range(4)]
+            if seen != [total] + counts:
+                self.fail(f"{where}: size {s} ET sum and counts {seen}, the global plane gives {[total] + counts}")
+            cos = check_chip.signed_codes(config["mht_cos"])
+            sin = check_chip.signed_codes(config["mht_sin"])
+            vector_x = -sum(value[0] * int(cos[key[2] - HALO]) for key, value in counted)
+            vector_y = -sum(value[0] * int(sin[key[2] - HALO]) for key, value in counted)
+            flag = any(value[1] for _, value in counted)
+            if vector_x % 1024 or vector_y % 1024:
+                self.fraction_sums += 1
+            want = (int(check_chip.round_half_even(vector_x, 10)), int(check_chip.round_half_even(vector_y, 10)),
+                    flag)
+            got = (signed(lane(beats[8], s), 26), signed(lane(beats[9], s), 26), bool(lane(beats[8], s) >> 63))
+            if got != want:
+                self.fail(f"{where}: size {s} missing HT (x, y, flag) {got}, the global plane gives {want}")
+        self.frames += 1
+
+
+def check_global(chip, path):
+    frames, stray = read_merged_frames(path)
+    checker = GlobalCheck(chip)
+    if stray:
+        checker.fail(f"merged beats outside any frame in clocks {stray[:5]}")
+    late = max(chip.delay)
+    expected_clocks = {}
+    lock = next(k for k in range(chip.slots) if chip.issued[k])
+    for slot in range(lock, chip.slots):
+        included, _ = checker.ports(slot)
+        if included:
+            expected_clocks[chip.clock(slot) + late + INSTANCE_FIRST_BEAT + MERGE_LATENCY] = slot
+    for clock in sorted(set(frames) - set(expected_clocks)):
+        checker.fail(f"merged frame at {clock} belongs to no slot at the constant latency")
+    for clock, slot in sorted(expected_clocks.items()):
+        if clock not in frames:
+            checker.fail(f"slot {slot}: no merged frame in clock {clock}")
+        elif None in frames[clock]:
+            checker.fail(f"slot {slot}: merged frame at {clock} has fewer than 12 beats")
+        else:
+            checker.frame(slot, clock, frames[clock])
+    print(f"gen_chip4: compared {checker.frames} merged frames with the global plane: {checker.jets} "
+          f"jets, {checker.complete} lists holding every jet of the region and {checker.truncated} "
+          f"lists cut at 12, {checker.fraction_sums} vector sums with fraction bits", flush=True)
+    if checker.frames == 0 or checker.jets == 0:
+        checker.fail("nothing was compared")
+    if chip.name == "chip4_clean" and (checker.truncated == 0 or checker.fraction_sums == 0):
+        checker.fail("no list was cut at 12 or no vector sum had fraction bits")
+    return checker.failures
+
+
+def run(command, what):
+    print(f"gen_chip4: {what}: {' '.join(command[1:])}", flush=True)
+    code = subprocess.call(command)
+    if code != 0:
+        print(f"gen_chip4: ERROR: {what} failed with status {code}", flush=True)
+    return code
+
+
+def main():
+    parser = argparse.ArgumentParser(description="sandflat-jf four-instance and merger scenario generator")
+    parser.add_argument("--scenario", required=True, choices=sorted(SCENARIOS))
+    parser.add_argument("--seed", type=int, help="random seed (default: the scenario's own)")
+    parser.add_argument("--crossings", type=int, help="random crossings")
+    parser.add_argument("--out-dir", required=True)
+    parser.add_argument("--model", action="store_true", help="also run the merger model and the checks")
+    args = parser.parse_args()
+
+    seed = SEEDS[args.scenario] if args.seed is None else args.seed
+    print(f"gen_chip4: {args.scenario}, seed {seed}", flush=True)
+    chip = SCENARIOS[args.scenario](args.scenario, seed, args.crossings)
+    os.makedirs(args.out_dir, exist_ok=True)
+    here = os.path.dirname(os.path.abspath(__file__))
+
+    # Event files of equal length that cover the merger's last access
+    every = [chip.instance_events(p) for p in range(INSTANCES)]
+    clocks = max([events.clocks for events in every] + [clock + MERGE_APB_SPACING for clock, *_ in chip.merge.apb])
+    for events in every:
+        events.end += clocks - events.clocks
+
+    # Expected frames of the instances
+    frames = []
+    for p, events in enumerate(every):
+        path = os.path.join(args.out_dir, f"events_{p}.txt")
+        sfj_events.write(events, path)
+        expect = os.path.join(args.out_dir, f"expected_{p}.txt")
+        if run([sys.executable, os.path.join(here, "sfj_model.py"), path, expect], f"instance {p} model"):
+            return 1
+        frames.append(read_instance_frames(expect))
+        print(f"gen_chip4: instance {p}: {len(frames[p])} frames, "
+              f"{sum(len(b) < BEATS for b in frames[p].values())} cut by reset", flush=True)
+
+    # Merger events
+    words = merge_words(frames)
+    merge_events = os.path.join(args.out_dir, "merge_events.txt")
+    chip.merge.write_file(merge_events, clocks, words,
+                          [f"generated by gen_chip4.py --scenario {chip.name} --seed {seed}",
+                           "WORD records are the expected frames of instances 0 to 3"])
+    print(f"gen_chip4: wrote {merge_events}: {clocks} clocks, {len(words)} words, "
+          f"{len(chip.merge.apb)} APB accesses", flush=True)
+    if not args.model:
+        return 0
+
+    # Merger model, its check and the global plane
+    merge_expect = os.path.join(args.out_dir, "merge_expected.txt")
+    if run([sys.executable, os.path.join(here, "sfm_model.py"), merge_events, merge_expect], "merger model"):
+        return 1
+    if run([sys.executable, os.path.join(here, "sfm_check.py"), merge_events, merge_expect], "merger check"):
+        return 1
+    failures = check_global(chip, merge_expect)
+    if failures:
+        print(f"gen_chip4: ERROR: {failures} differences from the global plane", flush=True)
+        return 1
+    print(f"gen_chip4: PASS {chip.name}", flush=True)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
