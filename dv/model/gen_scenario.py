@@ -111,6 +111,9 @@ Scenarios and their named seeds:
                       jets above and below SUM_THR, a calibration overflow
   mht_reset       48  tables in at the lock, a resync and a reset under
                       traffic, new tables swapped in at a relock
+  mht_table_readback  49  every MHT_COS and MHT_SIN word written with all
+                          strobes and a distinct value, most with bits 31:12
+                          set, then every word read back
 """
 
 import argparse
@@ -2474,6 +2477,42 @@ def scenario_mht_reset(sc, crossings):
     align_end(sc, relock)
 
 
+def scenario_mht_table_readback(sc, crossings):
+    addresses = [MHT_COS(c) for c in range(16)] + [MHT_SIN(c) for c in range(16)]
+    lock = 2
+    sc.__init__(sc.name, SEEDS["mht_table_readback"], 2 * len(addresses) * APB_SPACING // 12 + 6)
+    rng = sc.rng
+
+    # Lock and send light traffic, the tables staying in the shadow copy
+    sc.mark(lock)
+    sc.number(lock)
+    for k in range(lock, sc.slots - 2):
+        et = pileup(rng, 0.5)
+        compact_jet(et, int(rng.integers(0, 40)), int(rng.integers(6, 22)), 200, 50)
+        sc.set_towers(k, pack(et))
+
+    # Pick distinct nonzero codes, the two extremes among them
+    codes = [MHT_NEGATIVE_MOST, MHT_POSITIVE_MOST, 0xFFF, 0x001]
+    for code in rng.permutation(np.arange(2, 0x7FF)):
+        if len(codes) == len(addresses):
+            break
+        codes.append(int(code) | (0x800 if len(codes) % 2 else 0))
+    order = rng.permutation(len(addresses))
+
+    # Write every word with all strobes, bits 31:12 set in all but every fourth
+    clock = sc.clock(0)
+    for n, addr in enumerate(addresses):
+        code = codes[int(order[n])]
+        high = 0 if n % 4 == 3 else (0xFFFFF if n % 4 == 0 else int(rng.integers(1, 1 << 20)))
+        clock = sc.write(sc.free(clock), addr, high << 12 | code, 0xF)
+    sc.note(0, "every table word written with a distinct code")
+
+    # Read every word back
+    clock = sc.reads(sc.free(clock), addresses)
+    if sc.events.locate(clock)[0] >= sc.slots - 1:
+        raise ValueError("mht_table_readback: reads do not fit")
+
+
 SCENARIOS = {
     "basic": scenario_basic,
     "random": scenario_random,
@@ -2523,6 +2562,7 @@ SCENARIOS = {
     "mht_swap": scenario_mht_swap,
     "mht_threshold": scenario_mht_threshold,
     "mht_reset": scenario_mht_reset,
+    "mht_table_readback": scenario_mht_table_readback,
 }
 SEEDS = {name: number for number, name in enumerate(SCENARIOS, 1)}
 
