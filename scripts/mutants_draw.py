@@ -34,9 +34,15 @@ PREFERRED_TESTS = {
     "sfj_tx": "basic",
     "sfj_csr": "registers",
     "sfj_mht": "mht_random",
+    "sfj_merge_rx": "merge_random",
+    "sfj_merge_sort": "merge_random",
+    "sfj_merge_sum": "merge_extremes",
+    "sfj_merge_tx": "merge_basic",
+    "sfj_merge_csr": "merge_registers",
 }
 
-# Share of the 32 mutants per unit, as (control, data)
+# Share of the mutants per unit, as (control, data): 32 for the instance
+# and 8 for the merger
 SHARES = {
     "sfj_rx": (2, 1),
     "sfj_ttc": (1, 1),
@@ -51,6 +57,11 @@ SHARES = {
     "sfj_tx": (1, 1),
     "sfj_csr": (2, 1),
     "sfj_mht": (1, 1),
+    "sfj_merge_rx": (1, 1),
+    "sfj_merge_sort": (1, 1),
+    "sfj_merge_sum": (0, 1),
+    "sfj_merge_tx": (1, 0),
+    "sfj_merge_csr": (1, 1),
 }
 
 SKIP_START = re.compile(
