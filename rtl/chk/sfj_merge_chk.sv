@@ -8,7 +8,8 @@ package sfj_merge_chk_pkg;
   localparam int JET_W = `SFM_JET_W;
 
   // Key of an instance jet word on port p
-  function automatic logic [KEY_W-1:0] port_key(input logic [JET_W-1:0] word, input logic [1:0] port);
+  function automatic logic [KEY_W-1:0] port_key(input logic [JET_W-1:0] word,
+                                                input logic [1:0] port);
     logic [3:0] column;
     logic [5:0] global_column;
     column = 4'(word[`SFM_IN_PHI] - 5'd6);
@@ -20,11 +21,15 @@ package sfj_merge_chk_pkg;
   // Key of a merged jet word
   function automatic logic [KEY_W-1:0] merged_key(input logic [JET_W-1:0] word);
     if (!word[`SFM_JET_VALID]) merged_key = '0;
-    else merged_key = {1'b1, word[`SFM_JET_ET], 6'd63 - word[`SFM_JET_ETA], 6'd63 - word[`SFM_JET_PHI]};
+    else
+      merged_key = {
+        1'b1, word[`SFM_JET_ET], 6'd63 - word[`SFM_JET_ETA], 6'd63 - word[`SFM_JET_PHI]
+      };
   endfunction
 
   // List of one port in order, entry i at 32i of the two list beats
-  function automatic logic port_list_in_order(input logic [LIST*JET_W-1:0] words, input logic [1:0] port);
+  function automatic logic port_list_in_order(input logic [LIST*JET_W-1:0] words,
+                                              input logic [1:0] port);
     logic [KEY_W-1:0] previous;
     logic [KEY_W-1:0] current;
     port_list_in_order = 1'b1;
@@ -65,7 +70,8 @@ package sfj_merge_chk_pkg;
   endfunction
 
   // Round to 0.25 GeV, ties to even
-  function automatic logic [`SFM_MHT_W-1:0] round_vector(input logic signed [`SFM_MHT_SUM_W-1:0] sum);
+  function automatic logic [`SFM_MHT_W-1:0] round_vector(
+      input logic signed [`SFM_MHT_SUM_W-1:0] sum);
     logic signed [`SFM_MHT_SUM_W-1:0] quotient;
     logic [`SFM_MHT_FRAC-1:0] remainder;
     quotient  = sum >>> `SFM_MHT_FRAC;
@@ -81,19 +87,19 @@ endpackage
 // logic of the receiver does, so a slot that starts in S is seen in S+1
 // and hist[k] holds the start of S+1-k.
 module sfj_merge_slot_ref (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic [             `SFM_PORTS-1:0]    s_in_valid,
-    input  logic [             `SFM_PORTS-1:0]    s_in_first,
-    input  logic [               `SFM_IN_W-1:0]   s_in_data,
-    input  logic [           `SFM_DELAYS_W-1:0]   s_cfg_delay,
-    output logic [             `SFM_PORTS-1:0]    tap_valid,
-    output logic [`SFM_PORTS*`SFM_XNUM_W-1:0]     tap_xnum,
-    output logic [             `SFM_PORTS-1:0]    beat0,
-    output logic                                  start,
-    output logic [                          4:0]  since,
-    output logic                                  seen,
-    output logic [                         19:1]  hist
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic [            `SFM_PORTS-1:0] s_in_valid,
+    input  logic [            `SFM_PORTS-1:0] s_in_first,
+    input  logic [             `SFM_IN_W-1:0] s_in_data,
+    input  logic [         `SFM_DELAYS_W-1:0] s_cfg_delay,
+    output logic [            `SFM_PORTS-1:0] tap_valid,
+    output logic [`SFM_PORTS*`SFM_XNUM_W-1:0] tap_xnum,
+    output logic [            `SFM_PORTS-1:0] beat0,
+    output logic                              start,
+    output logic [                       4:0] since,
+    output logic                              seen,
+    output logic [                      19:1] hist
 );
 
   localparam int PORTS = `SFM_PORTS;
@@ -172,33 +178,33 @@ module sfj_merge_slot_ref (
 endmodule
 
 module sfj_merge_chk (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic [             `SFM_IN_W-1:0]    s_in_data,
-    input logic [            `SFM_PORTS-1:0]    s_in_valid,
-    input logic [            `SFM_PORTS-1:0]    s_in_first,
-    input logic [           `SFM_BEAT_W-1:0]    m_out_data,
-    input logic                                 m_out_valid,
-    input logic                                 m_out_first,
-    input logic                                 s_apb_psel,
-    input logic                                 s_apb_penable,
-    input logic                                 s_apb_pready,
-    input logic                                 s_apb_pslverr,
-    input logic [         `SFM_DELAYS_W-1:0]    cfg_delay,
-    input logic                                 rx_beat_valid,
-    input logic [       `SFM_BEAT_IDX_W-1:0]    rx_beat_index,
-    input logic [             `SFM_IN_W-1:0]    rx_beat_data,
-    input logic                                 rx_status_valid,
-    input logic                                 sort_beat_valid,
-    input logic [       `SFM_BEAT_IDX_W-1:0]    sort_beat_index,
-    input logic [             `SFM_IN_W-1:0]    sort_beat_data,
-    input logic                                 sort_list_valid,
-    input logic [                       1:0]    sort_list_size,
-    input logic                                 sum_sums_valid,
-    input logic                                 sum_mht_valid,
-    input logic [`SFM_SIZES*`SFM_MHT_W-1:0]     sum_mht_x,
-    input logic [`SFM_SIZES*`SFM_MHT_W-1:0]     sum_mht_y,
-    input logic [            `SFM_SIZES-1:0]    sum_mht_sat
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic [            `SFM_IN_W-1:0] s_in_data,
+    input logic [           `SFM_PORTS-1:0] s_in_valid,
+    input logic [           `SFM_PORTS-1:0] s_in_first,
+    input logic [          `SFM_BEAT_W-1:0] m_out_data,
+    input logic                             m_out_valid,
+    input logic                             m_out_first,
+    input logic                             s_apb_psel,
+    input logic                             s_apb_penable,
+    input logic                             s_apb_pready,
+    input logic                             s_apb_pslverr,
+    input logic [        `SFM_DELAYS_W-1:0] cfg_delay,
+    input logic                             rx_beat_valid,
+    input logic [      `SFM_BEAT_IDX_W-1:0] rx_beat_index,
+    input logic [            `SFM_IN_W-1:0] rx_beat_data,
+    input logic                             rx_status_valid,
+    input logic                             sort_beat_valid,
+    input logic [      `SFM_BEAT_IDX_W-1:0] sort_beat_index,
+    input logic [            `SFM_IN_W-1:0] sort_beat_data,
+    input logic                             sort_list_valid,
+    input logic [                      1:0] sort_list_size,
+    input logic                             sum_sums_valid,
+    input logic                             sum_mht_valid,
+    input logic [`SFM_SIZES*`SFM_MHT_W-1:0] sum_mht_x,
+    input logic [`SFM_SIZES*`SFM_MHT_W-1:0] sum_mht_y,
+    input logic [           `SFM_SIZES-1:0] sum_mht_sat
 );
 
   import sfj_merge_chk_pkg::*;
@@ -209,11 +215,13 @@ module sfj_merge_chk (
   localparam int LIST_BEAT_W = (LIST - 8) * JET_W;
   localparam int MHT_W = `SFM_MHT_W;
 
-  // Hold off checks in the last clock of a reset
-  // disable iff reads rst_n after the clock edge, so an attempt that starts
-  // in the last reset clock would see state that the reset has just cleared.
+  // Hold off checks in reset and in the first clock after it
+  // quiet_n changes at the falling edge, so every simulator reads the same
+  // value at the rising edge, whichever order it updates the inputs in.
   logic rst_n_past;
+  logic quiet_n;
   always_ff @(posedge clk) rst_n_past <= rst_n;
+  always_ff @(negedge clk) quiet_n <= rst_n && rst_n_past;
 
   // Slot starts rebuilt from the pins
   logic [19:1] hist;
@@ -247,59 +255,70 @@ module sfj_merge_chk (
   end
 
   a_rx_index_range :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
                    rx_beat_valid |-> rx_beat_index <= 4'd11)
   else $error("sfj_merge_chk: receiver beat index %0d above 11", rx_beat_index);
 
   a_rx_run_continues :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
                    rx_beat_valid && rx_beat_index < 4'd11 |=>
                    rx_beat_valid && rx_beat_index == rx_beat_index_q + 4'd1)
   else $error("sfj_merge_chk: receiver run of beats broken after beat %0d", rx_beat_index_q);
 
   a_rx_run_starts_at_zero :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
                    rx_beat_valid && !(rx_beat_valid_q && rx_beat_index_q != 4'd11) |-> rx_beat_index == '0)
   else $error("sfj_merge_chk: receiver run starts with beat %0d", rx_beat_index);
 
   a_rx_status_after_beat0 :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) rx_beat0 |-> ##12 rx_status_valid)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) rx_beat0 |-> ##12 rx_status_valid)
   else $error("sfj_merge_chk: no receiver status pulse 12 clocks after receiver beat 0");
 
   // Constant latency from the slot start S, seen here in S+1
   a_rx_beat0_latency :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) rx_beat0 == hist[1])
-  else $error("sfj_merge_chk: receiver beat 0 %s in S+2", hist[1] ? "missing" : "without a slot start");
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) rx_beat0 == hist[1])
+  else
+    $error(
+        "sfj_merge_chk: receiver beat 0 %s in S+2", hist[1] ? "missing" : "without a slot start"
+    );
 
   a_rx_status_latency :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) rx_status_valid == hist[13])
-  else $error("sfj_merge_chk: receiver status pulse %s in S+14", hist[13] ? "missing" : "without a slot start");
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) rx_status_valid == hist[13])
+  else
+    $error(
+        "sfj_merge_chk: receiver status pulse %s in S+14",
+        hist[13] ? "missing" : "without a slot start"
+    );
 
   a_sums_latency :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) sum_sums_valid == hist[5])
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) sum_sums_valid == hist[5])
   else $error("sfj_merge_chk: sum pulse %s in S+6", hist[5] ? "missing" : "without a slot start");
 
   a_mht_latency :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) sum_mht_valid == hist[13])
-  else $error("sfj_merge_chk: vector pulse %s in S+14", hist[13] ? "missing" : "without a slot start");
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) sum_mht_valid == hist[13])
+  else
+    $error("sfj_merge_chk: vector pulse %s in S+14", hist[13] ? "missing" : "without a slot start");
 
   a_list_latency :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
                    sort_list_valid == (hist[15] || hist[17] || hist[19]))
-  else $error("sfj_merge_chk: list pulse %s in S+16, S+18 or S+20",
-              sort_list_valid ? "without a slot start" : "missing");
+  else
+    $error(
+        "sfj_merge_chk: list pulse %s in S+16, S+18 or S+20",
+        sort_list_valid ? "without a slot start" : "missing"
+    );
 
   a_list_size :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
                    sort_list_valid |-> sort_list_size == (hist[15] ? 2'd0 : hist[17] ? 2'd1 : 2'd2))
   else $error("sfj_merge_chk: list of size %0d in the clock of another size", sort_list_size);
 
   a_out_latency :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) hist[15] |-> m_out_valid && m_out_first)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) hist[15] |-> m_out_valid && m_out_first)
   else $error("sfj_merge_chk: merged beat 0 missing in S+16");
 
   a_out_first_has_slot :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_out_first |-> hist[15])
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_out_first |-> hist[15])
   else $error("sfj_merge_chk: merged beat 0 without a slot start 16 clocks before");
 
   // Output frames of 12 beats
@@ -316,26 +335,26 @@ module sfj_merge_chk (
   end
 
   a_out_first_with_valid :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_out_first |-> m_out_valid)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_out_first |-> m_out_valid)
   else $error("sfj_merge_chk: m_out_first without m_out_valid");
 
   a_out_first_on_beat0 :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
                    m_out_first |-> out_count == 4'd0 || out_count == 4'd12)
   else $error("sfj_merge_chk: m_out_first on beat %0d of a frame", out_count);
 
   a_out_twelve_beats :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
                    out_count inside {[4'd1 : 4'd11]} |-> m_out_valid && !m_out_first)
   else $error("sfj_merge_chk: frame ends after %0d beats", out_count);
 
   a_out_valid_in_frame :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
                    m_out_valid && !m_out_first |-> out_count inside {[4'd1 : 4'd11]})
   else $error("sfj_merge_chk: m_out_valid outside a frame of 12 beats");
 
   a_out_idle_zero :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) !m_out_valid |-> m_out_data == '0)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) !m_out_valid |-> m_out_data == '0)
   else $error("sfj_merge_chk: m_out_data not zero while m_out_valid is low");
 
   // Order of the ports' lists from the sorter's input beats
@@ -346,7 +365,7 @@ module sfj_merge_chk (
   int sort_list_of;
 
   assign sort_list_beat = sort_beat_valid && sort_beat_index inside {4'd3, 4'd5, 4'd7};
-  assign sort_list_of = (int'(sort_beat_index) - 3) / 2;
+  assign sort_list_of   = (int'(sort_beat_index) - 3) / 2;
 
   always_ff @(posedge clk) begin
     sort_beat_data_q <= sort_beat_data;
@@ -354,8 +373,12 @@ module sfj_merge_chk (
       logic in_order;
       in_order = 1'b1;
       for (int p = 0; p < PORTS; p++) begin
-        if (!port_list_in_order({sort_beat_data[p*BEAT_W+:LIST_BEAT_W], sort_beat_data_q[p*BEAT_W+:BEAT_W]},
-                                2'(unsigned'(p))))
+        if (!port_list_in_order(
+                {
+                  sort_beat_data[p*BEAT_W+:LIST_BEAT_W], sort_beat_data_q[p*BEAT_W+:BEAT_W]
+                },
+                2'(unsigned'(p))
+            ))
           in_order = 1'b0;
       end
       ports_in_order[sort_list_of] <= in_order;
@@ -372,14 +395,21 @@ module sfj_merge_chk (
   assign out_list = {m_out_data[LIST_BEAT_W-1:0], out_data_q};
 
   a_list_sorted :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-                   out_list_beat && frame_in_order[out_list_of] |-> merged_list_in_order(out_list))
-  else $error("sfj_merge_chk: merged list of size %0d out of order although every port's list is in order",
-              out_list_of);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
+                   out_list_beat && frame_in_order[out_list_of] |-> merged_list_in_order(
+      out_list
+  ))
+  else
+    $error(
+        "sfj_merge_chk: merged list of size %0d out of order although every port's list is in order",
+        out_list_of
+    );
 
   a_list_empty_zero :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-                   out_list_beat |-> merged_empty_zero(out_list))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
+                   out_list_beat |-> merged_empty_zero(
+      out_list
+  ))
   else $error("sfj_merge_chk: empty entry of the merged list of size %0d not zero", out_list_of);
 
   // Rounded vectors from the receiver beats
@@ -392,7 +422,7 @@ module sfj_merge_chk (
   always_ff @(posedge clk) begin
     if (rx_beat_valid && rx_beat_index == `SFM_BEAT_MHT_X) begin
       for (int s = 0; s < SIZES; s++) begin
-        sum_x[s] <= vector_sum(rx_beat_data, s);
+        sum_x[s]   <= vector_sum(rx_beat_data, s);
         sum_sat[s] <= 1'b0;
         for (int p = 0; p < PORTS; p++) begin
           if (rx_beat_data[p*BEAT_W+s*`SFM_LANE_W+63]) sum_sat[s] <= 1'b1;
@@ -412,13 +442,19 @@ module sfj_merge_chk (
   end
 
   a_mht_rounded :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
                    sum_mht_valid |-> sum_mht_x == rounded_x && sum_mht_y == rounded_y)
-  else $error("sfj_merge_chk: rounded vectors x %h y %h, expected x %h y %h from the receiver beats",
-              sum_mht_x, sum_mht_y, rounded_x, rounded_y);
+  else
+    $error(
+        "sfj_merge_chk: rounded vectors x %h y %h, expected x %h y %h from the receiver beats",
+        sum_mht_x,
+        sum_mht_y,
+        rounded_x,
+        rounded_y
+    );
 
   a_mht_saturated :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) sum_mht_valid |-> sum_mht_sat == sum_sat)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) sum_mht_valid |-> sum_mht_sat == sum_sat)
   else $error("sfj_merge_chk: missing-HT saturated flags %b, expected %b", sum_mht_sat, sum_sat);
 
   // APB at the ports
@@ -426,7 +462,8 @@ module sfj_merge_chk (
   always_ff @(posedge clk) begin
     if (!rst_n) apb_step <= '0;
     else if (s_apb_psel && !s_apb_penable) apb_step <= 2'd1;
-    else if (s_apb_psel && s_apb_penable && !s_apb_pready && apb_step != 2'd3) apb_step <= apb_step + 2'd1;
+    else if (s_apb_psel && s_apb_penable && !s_apb_pready && apb_step != 2'd3)
+      apb_step <= apb_step + 2'd1;
     else apb_step <= '0;
   end
 
@@ -439,17 +476,17 @@ module sfj_merge_chk (
   else $error("sfj_merge_chk: s_apb_pready high in reset");
 
   a_pready_second_access_clock :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
                    s_apb_pready |-> s_apb_psel && s_apb_penable && apb_step == 2'd2)
   else $error("sfj_merge_chk: s_apb_pready outside the second access clock");
 
   a_pready_one_wait_state :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
                    s_apb_psel && s_apb_penable && apb_step == 2'd2 |-> s_apb_pready)
   else $error("sfj_merge_chk: no s_apb_pready in the second access clock");
 
   a_pslverr_with_pready :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) s_apb_pslverr |-> s_apb_pready)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) s_apb_pslverr |-> s_apb_pready)
   else $error("sfj_merge_chk: s_apb_pslverr without s_apb_pready");
 
 endmodule

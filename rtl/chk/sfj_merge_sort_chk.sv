@@ -14,9 +14,13 @@ module sfj_merge_sort_chk (
     input logic [    `SFM_LIST_W-1:0] m_list
 );
 
-  // Hold off checks in the last clock of a reset
+  // Hold off checks in reset and in the first clock after it
+  // quiet_n changes at the falling edge, so every simulator reads the same
+  // value at the rising edge, whichever order it updates the inputs in.
   logic rst_n_past;
+  logic quiet_n;
   always_ff @(posedge clk) rst_n_past <= rst_n;
+  always_ff @(negedge clk) quiet_n <= rst_n && rst_n_past;
 
   localparam int PORTS = `SFM_PORTS;
   localparam int LIST = `SFM_LIST;
@@ -129,13 +133,13 @@ module sfj_merge_sort_chk (
 
   // Lists of sizes 0, 1 and 2 follow every slot, two clocks apart
   a_list_pulses :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) beat_header |->
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) beat_header |->
       ##FIRST_DELAY (m_list_valid && (m_list_size == 2'd0))
       ##1 !m_list_valid ##1 (m_list_valid && (m_list_size == 2'd1))
       ##1 !m_list_valid ##1 (m_list_valid && (m_list_size == 2'd2)));
 
   a_list_expected :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_list_valid |-> $past(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_list_valid |-> $past(
       list_start, START_DELAY
   ) && ($past(
       s_beat_index, START_DELAY
@@ -150,7 +154,7 @@ module sfj_merge_sort_chk (
   end
 
   a_list_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) listed && !m_list_valid |->
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) listed && !m_list_valid |->
       $stable(
       m_list
   ) && $stable(
@@ -161,21 +165,21 @@ module sfj_merge_sort_chk (
   // Out of order lists still give entries of the inputs, but the network
   // then neither sorts them nor keeps the best.
   a_list_sorted :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
       m_list_valid && in_order |-> &next_not_better);
 
   a_empty_zero :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_list_valid |-> &empty_zero);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_list_valid |-> &empty_zero);
 
   a_entry_from_input :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_list_valid |-> &from_input);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_list_valid |-> &from_input);
 
   a_entry_suspect :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
       m_list_valid |-> &suspect_right);
 
   a_none_left_out :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
       m_list_valid && in_order |-> &not_left_out)
   else $error("sort: size %0d leaves out inputs %h", m_list_size, ~not_left_out);
 
