@@ -309,3 +309,54 @@ merge_tx        in: rx beat, rx slot status, sort list, sum outputs; out: ``m_ou
 merge_csr       in: APB, rx slot status; out: APB, ``m_cfg_delay`` (the ``DELAY``
                 registers)
 =============== ============================================================================
+
+Merger units
+~~~~~~~~~~~~
+
+``sfj_merge_rx`` holds each port's entry register and a line of 7
+registers behind it (``sfj_merge_rx_delay``), and a tap select by the
+port's ``DELAY`` value, so tap 0 is the entry register itself. The start
+decision, the crossing vote and the zeroing of the words of ports that are
+not included, or whose valid is low, share the clock after the tap and
+load the beat register, which doubles as the slot state. The vote gives
+each crossing number a leader, the lowest port that carries it, and a
+leader loses to another with more support, or with equal support and a
+lower port, which one subtraction of the two supports decides. Each port's
+CRC runs one clock behind the beat register through ``sfj_merge_crc``, a
+balanced parity tree per state bit built from a table that a function
+computes at elaboration. The seed is loaded behind beat 11 and while idle,
+so no select sits in front of the trees. The status registers load from
+the CRC, the beat-11 word and the slot registers in S+13.
+
+``sfj_merge_sort`` keeps the used fields of the even list beat and starts
+the network in the clock of the odd one, with the key conversion, the
+first merge level and the order check of each list (11 comparisons a
+port). The network (``sfj_merge_net``) runs the two first merges side by
+side and then the third, each as a first level of 8 compares and
+half-cleaners at distances 8, 4, 2 and 1 pruned to the positions that the
+later levels read (8, 8, 6 and 6 compare-exchanges), so 10 levels of one
+clock and 108 compare-exchanges in all. An entry's port is read back from
+the top two bits of its inverted global column, so no port field travels
+with it. Empty entries enter with their other bits and are cleared beside
+the first compare. The last stage applies the suspect bit and forms the
+merged word. Every comparator is the borrow of one subtraction, built as a
+parallel prefix (``sfj_merge_net_below``).
+
+``sfj_merge_sum`` adds the ET sums and counts as two pairs and then their
+halves. The vectors of x and y share one pipeline a clock apart: two
+carry-save levels compress the four sign-extended fields, the next clock
+adds the 10 fraction bits and decides the rounding, and a third carry-save
+level folds the fraction carry and the rounding bit into the quotient
+words before their 26-bit addition.
+
+``sfj_merge_tx`` copies the lane flags of beat 0 at the status pulse,
+because the next slot's beat 0 arrives in that clock, and takes the lists
+from the sort unit as they come, keeping entries 8 to 11 of each size in a
+register of their own. The output CRC is updated from the beat on the
+pins, and the CRC of beat 11 takes the zero beat 10 as one step of the
+state after beat 9.
+
+``sfj_merge_csr`` copies the request in the setup clock, samples the read
+word there, decides in the first access clock and answers in the second.
+The slot status is copied at the rx pulse and written two clocks later,
+in S+16, together with the counters and offsets.

@@ -302,6 +302,9 @@ Test                    Seed  Stimulus
 ``mht_reset``           48    Tables swapped in at the lock, a resync and a 3-clock reset in
                               beat 9 of a frame under traffic, new tables swapped in at a
                               later relock
+``mht_table_readback``  49    Every ``MHT_COS`` and ``MHT_SIN`` word written under all four
+                              strobes with a value of its own, bits 31:12 set in some, then
+                              read back
 ``spy_roundtrip``       25    Capture, then playback in later orbits with idle lanes
 ``spy_trigger_xnum``    26    Trigger on a crossing number, count 8, ring read back
 ``spy_trigger_err``     27    Trigger on the first lane flag, count 8, ring read back
@@ -832,7 +835,22 @@ Proof                    Unit                  Kind             Depth    Run tim
 ``lmax_spacing``         ``sfj_lmax``          k-induction      8        52-173 s
 ``lmax_spacing_reach``   ``sfj_lmax``          Cover            20       121-304 s
 ``lmax_order``           ``sfj_lmax``          k-induction      7        55-97 s
+``merge_net_list3``      ``sfj_merge_net``     k-induction      8        4 s
+``merge_net_list4``      ``sfj_merge_net``     k-induction      8        6 s
+``merge_net_list6``      ``sfj_merge_net``     k-induction      10       449 s
 ======================== ===================== ================ ======== ===========
+
+The ``merge_net`` proofs take the merger's network module at lists of 3, 4
+and 6 entries with a 2-bit ET. Four free lists, each assumed sorted, with
+garbage allowed in empty entries and a tag of its own on every entry, enter
+a network of three merges. Each output list must be sorted, every output
+entry must be an input entry with its own key and appear once, an empty
+output must be zero, and no input entry whose key beats an output entry
+may be left out. Lists of 3 and 6 use the padding and the pruning of the
+full size of 12, which lists of 4 do not need. The full size was not
+proved. The run times are from one run of the three proofs with
+``run_formal.py`` at 2 jobs. The same properties run at the full size in
+every merger simulation, in ``sfj_merge_sort_chk``.
 
 The run times come from one run of ``dv/formal/run_formal.py`` with every
 proof and test bug in parallel, on 8 cores that other jobs loaded to
@@ -1138,6 +1156,18 @@ Bug                      Change in the copy                           Proof that
                          sum wins there
 ======================== ============================================ ============================== ========
 
+Two more deliberate test bugs break the merger's network:
+
+=============================== ========================================= ==================== ========
+Bug                             Change in the copy                        Proof that fails     Run time
+=============================== ========================================= ==================== ========
+``merge_net_rising_distance``   The half-cleaner distances of a merge run ``merge_net_list4``  3 s
+                                upward instead of downward
+``merge_net_empty_not_cleared`` The first level keeps an empty second     ``merge_net_list3``  2 s
+                                entry with its garbage instead of
+                                clearing it
+=============================== ========================================= ==================== ========
+
 Running the proofs
 ~~~~~~~~~~~~~~~~~~
 
@@ -1420,3 +1450,280 @@ Mutant   Line                          Behaviour that the fault changes         
                                        so two jets of one column in a group are
                                        ORed instead of added
 ======== ============================= ============================================ ==================
+
+Merger
+------
+
+``sfj_merge`` is verified at its own top level by the testbench
+``tb_merge`` (``dv/merge``). It drives the four ports and the APB port from
+an events file and compares every output beat and every APB response with
+an expected file from the merger model, ``dv/model/sfm_model.py``. Both
+files and their formats are described in the merger part of
+:doc:`interface` and in the docstrings of the generator and the model. A
+second script, ``dv/model/sfm_check.py``, checks the expected file against
+the events file on its own, so that a fault shared by the model and the
+design is still found.
+
+Testbench
+~~~~~~~~~
+
+========================= ==============================================================
+Module                    Role
+========================= ==============================================================
+``tb_merge``              Clock, ``sfj_merge``, ``RESET`` and ``CLOCKS`` records, report
+``tb_merge_port_driver``  Drives the ``WORD`` records of the four ports clock by clock
+``tb_merge_apb_driver``   APB4 master for the ``APB`` records, which drops a transfer
+                          when ``rst_n`` is low
+``tb_merge_monitor``      Compares the outputs with the ``OUT`` and ``APB`` records of
+                          the expected file and checks the frame rules on its own
+``tb_merge_watchdog``     Ends a run that passes its clock limit
+========================= ==============================================================
+
+Clocks are numbered as in :doc:`interface`. The drivers set the inputs of
+clock t after rising edge t-1, and the monitor samples the outputs of clock t
+at rising edge t. Besides the comparison, the monitor fails a run on
+``m_out_first`` without ``m_out_valid``, nonzero data while
+``m_out_valid`` is low, a frame that is not 12 beats long unless a reset
+cut it, a merged frame within 16 clocks of a reset, a bit that the frame
+layout leaves unused, an empty jet word that is not zero, a wrong CRC in
+beat 11, and ``s_apb_pready`` outside an access phase or while ``rst_n``
+is low. ``tb_merge`` prints no ``tb: cover`` lines.
+
+Model and independent check
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``sfm_model.py`` computes every merged frame and every APB response from
+the events file, with the merge network of the specification.
+``sfm_check.py`` shares no code with it. It finds the slot starts from the
+pins and the ``DELAY`` writes, rebuilds each merged frame with a plain vote,
+a plain sort of the 48 entries for lists that are in order and a
+membership check for lists that are not, and exact fractions for the
+vectors, and checks that every access has one response two clocks after
+its setup and that ``ID`` and ``STATUS`` reads match the frame headers.
+``gen_merge.py --model`` runs both and fails when either does.
+
+Tests
+~~~~~
+
+Each test is one scenario of ``dv/model/gen_merge.py``, run with the seed
+given in ``dv/tests/tests.txt``.
+
+======================== ==============================================================
+Test                     Stimulus
+======================== ==============================================================
+``merge_basic``          20 aligned slots of random instance frames, an ``ID`` read
+                         in the first clocks, every register read at the end
+``merge_random``         300 slots with absent ports, other crossing numbers and bad
+                         CRCs at random, back to back or with gaps, reads in traffic
+``merge_extremes``       Vectors at 2^32 - 1 and -2^32 on every port, sums that end in
+                         exactly half an LSB with even and odd quotients and their
+                         neighbours, full, empty and zero-ET lists, equal ET across
+                         ports, sums and counts at their field maximum
+``merge_absent``         Every port absent alone and every port present alone
+``merge_vote``           Votes of 3-1, 2-2, 2-1-1 and 1-1-1-1 in several arrangements,
+                         and votes with two or three present ports
+``merge_badcrc``         A flipped CRC bit or data bit on each port, a bad CRC on an
+                         excluded port, two bad ports in one slot
+``merge_valid_fall``     ``s_in_valid`` falling in each of beats 1 to 11 on each port
+``merge_unsorted``       Lists out of order in each size on each port, by ET and by an
+                         invalid entry, on an excluded port, columns outside the core
+``merge_offset``         A late port at offsets 1 to 7, then ``DELAY`` set to line it
+                         up, and a ``DELAY`` write while frames arrive
+``merge_beat0_inside``   Beat 0 of a present and of an absent port in each of S+1 to
+                         S+11, two in one slot, a beat 0 in S+11 with the next slot in
+                         S+12
+``merge_gaps``           Slots back to back and with gaps of 1 to 30 clocks
+``merge_reset``          Resets at many places of a slot and of an output frame, with
+                         reads and ``DELAY`` writes around them and an access in the
+                         first clock after each
+``merge_counters``       ``CNT_CLEAR`` meeting a slot update, then one pattern for 65,545
+                         slots so that the counters stop at 65535, and a clear there
+``merge_registers``      Reset values, unmapped and read-only addresses, address bits
+                         1:0, ``DELAY`` with every strobe pattern, ``CTRL`` writes that
+                         do not clear
+======================== ==============================================================
+
+Checkers
+~~~~~~~~
+
+Each unit of the merger has a checker of its own in ``rtl/chk``, and
+``sfj_merge_chk`` is bound to the top. It reads only the top's ports, the
+``DELAY`` registers (``u_csr.m_cfg_delay``) and the ports of the units, and
+rebuilds the delayed streams from the pins: entry registers cleared in
+reset, a line of 7 registers behind them, and a tap chosen by the
+``DELAY`` value of the same clock. From these it finds each slot start S
+by the rule of the specification and checks the timing of every unit
+against it.
+
+================================ ==============================================================
+Assertion                        Rule
+================================ ==============================================================
+``a_rx_index_range``             Receiver beat indices are 0 to 11
+``a_rx_run_continues``           A receiver beat below 11 is followed by the next index
+``a_rx_run_starts_at_zero``      A run of receiver beats starts with beat 0
+``a_rx_status_after_beat0``      The receiver status pulse comes 12 clocks after its beat 0
+``a_rx_beat0_latency``           Receiver beat 0 in S+2, and only there
+``a_rx_status_latency``          Receiver status pulse in S+14, and only there
+``a_sums_latency``               Sum and count pulse in S+6, and only there
+``a_mht_latency``                Vector pulse in S+14, and only there
+``a_list_latency``               List pulses in S+16, S+18 and S+20, and only there
+``a_list_size``                  Sizes 0, 1 and 2 in that order
+``a_out_latency``                ``m_out_valid`` and ``m_out_first`` in S+16
+``a_out_first_has_slot``         No merged frame without a slot start 16 clocks before
+``a_out_first_with_valid``       ``m_out_first`` only with ``m_out_valid``
+``a_out_first_on_beat0``         ``m_out_first`` only on beat 0
+``a_out_twelve_beats``           ``m_out_valid`` stays high for 12 beats
+``a_out_valid_in_frame``         ``m_out_valid`` only within a frame of 12 beats
+``a_out_idle_zero``              ``m_out_data`` is zero while ``m_out_valid`` is low
+``a_list_sorted``                The 12 entries of a merged list are in non-increasing key
+                                 order when every included port's list of that size is in
+                                 order
+``a_list_empty_zero``            An empty merged entry is zero
+``a_mht_rounded``                The rounded vectors equal the sums of the receiver beats,
+                                 rounded to nearest with ties to even
+``a_mht_saturated``              The saturated flags are the OR of the ports' flags
+``a_pready_low_in_reset``        ``s_apb_pready`` is low in reset
+``a_pready_second_access_clock`` ``s_apb_pready`` only in the second clock of an access phase
+``a_pready_one_wait_state``      ``s_apb_pready`` in every second access clock
+``a_pslverr_with_pready``        ``s_apb_pslverr`` only with ``s_apb_pready``
+================================ ==============================================================
+
+The order of a port's list is computed from the sorter's input beats,
+where the words of ports that are not included are already zero, so only
+included ports count. The keys are converted as in the specification,
+with the global column taken from the port number. Counter saturation is
+checked in the register block's own checker.
+
+Merger cover points
+~~~~~~~~~~~~~~~~~~~
+
+``sfj_merge_cov`` is bound to the top next to the checker, and uses the
+same rebuilt slot starts. Every cover property is written on its own,
+because Verilator merges the points of a generate loop. ``make coverage``
+reads the points from ``dv/coverage/merge_cover_points.txt`` and fails on
+them as on the instance's points (see `Datapath cover points`_).
+
+====================== ========================================================================= ======================
+Point                  Reached when                                                              Test that hits it
+====================== ========================================================================= ======================
+``c_absent_p0``        A status pulse with port 0 absent                                         ``merge_absent``
+``c_absent_p1``        A status pulse with port 1 absent                                         ``merge_absent``
+``c_absent_p2``        A status pulse with port 2 absent                                         ``merge_absent``
+``c_absent_p3``        A status pulse with port 3 absent                                         ``merge_absent``
+``c_vote_3_1``         Four present ports with a 3-1 vote, one port excluded                     ``merge_vote``
+``c_vote_2_2``         Four present ports with a 2-2 vote, two ports excluded                    ``merge_vote``
+``c_vote_2_1_1``       Four present ports with a 2-1-1 vote, two ports excluded                  ``merge_vote``
+``c_bad_crc``          An included port is bad although its valid stayed high                    ``merge_badcrc``
+``c_valid_fall_b1``    The valid of a present port falls in beat 1                               ``merge_valid_fall``
+``c_valid_fall_b2``    The valid of a present port falls in beat 2                               ``merge_valid_fall``
+``c_valid_fall_b3``    The valid of a present port falls in beat 3                               ``merge_valid_fall``
+``c_valid_fall_b4``    The valid of a present port falls in beat 4                               ``merge_valid_fall``
+``c_valid_fall_b5``    The valid of a present port falls in beat 5                               ``merge_valid_fall``
+``c_valid_fall_b6``    The valid of a present port falls in beat 6                               ``merge_valid_fall``
+``c_valid_fall_b7``    The valid of a present port falls in beat 7                               ``merge_valid_fall``
+``c_valid_fall_b8``    The valid of a present port falls in beat 8                               ``merge_valid_fall``
+``c_valid_fall_b9``    The valid of a present port falls in beat 9                               ``merge_valid_fall``
+``c_valid_fall_b10``   The valid of a present port falls in beat 10                              ``merge_valid_fall``
+``c_valid_fall_b11``   The valid of a present port falls in beat 11                              ``merge_valid_fall``
+``c_unsorted_s0``      An included port's list of size 0 is out of order                         ``merge_unsorted``
+``c_unsorted_s1``      An included port's list of size 1 is out of order                         ``merge_unsorted``
+``c_unsorted_s2``      An included port's list of size 2 is out of order                         ``merge_unsorted``
+``c_offset_1``         A beat 0 is ignored at offset 1                                           ``merge_offset``
+``c_offset_2``         A beat 0 is ignored at offset 2                                           ``merge_offset``
+``c_offset_3``         A beat 0 is ignored at offset 3                                           ``merge_offset``
+``c_offset_4``         A beat 0 is ignored at offset 4                                           ``merge_offset``
+``c_offset_5``         A beat 0 is ignored at offset 5                                           ``merge_offset``
+``c_offset_6``         A beat 0 is ignored at offset 6                                           ``merge_offset``
+``c_offset_7``         A beat 0 is ignored at offset 7                                           ``merge_offset``
+``c_offset_11``        A beat 0 is ignored at offset 11                                          ``merge_beat0_inside``
+``c_beat0_after_last`` A slot starts in S+12 after a beat 0 was ignored in S+11                  ``merge_beat0_inside``
+``c_delay_change``     A ``DELAY`` register changes in a slot or while a port is valid           ``merge_offset``
+``c_back_to_back``     A slot starts 12 clocks after the previous one                            ``merge_gaps``
+``c_gap_1``            A slot starts one clock after the end of the previous one                 ``merge_gaps``
+``c_gap_2_to_11``      The same after 2 to 11 clocks                                             ``merge_gaps``
+``c_gap_12_or_more``   The same after 12 clocks or more                                          ``merge_gaps``
+``c_reset_in_slot``    A reset starts inside a slot                                              ``merge_reset``
+``c_reset_in_frame``   A reset starts in beat 0 to 10 of an output frame                         ``merge_reset``
+``c_apb_after_reset``  An access with its setup phase in the first clock after a reset completes ``merge_reset``
+``c_saturated_clear``  A ``CNT_CLEAR`` write completes after a counter read returned 65535       ``merge_counters``
+``c_mht_top``          A rounded vector of 2^24                                                  ``merge_extremes``
+``c_mht_bottom``       A rounded vector of -2^24                                                 ``merge_extremes``
+``c_tie_even``         A vector sum ends in exactly half an LSB with q even                      ``merge_extremes``
+``c_tie_odd``          The same with q odd                                                       ``merge_extremes``
+====================== ========================================================================= ======================
+
+The vote points classify the crossing numbers of the rebuilt delayed
+streams at the slot start and require the receiver's status to exclude as
+many ports as the vote implies. ``c_bad_crc`` requires the port's valid to
+be high in all 12 beats of the rebuilt stream, so it counts a CRC that
+differs and not a fall of valid. The register block's counter names are
+not read by the checker, so ``c_saturated_clear`` is taken from the APB
+port alone.
+
+Running the merger tests and coverage
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make test`` runs the merger tests of ``dv/tests/tests.txt`` with the
+others. For each one the runner calls ``gen_merge.py --model`` in
+``build/test/<name>`` and runs each simulator in
+``build/test/<name>/<simulator>``. The Verilator build of ``tb_merge``
+counts lines and branches like the one of ``tb_top``.
+
+``make coverage`` then runs ``scripts/coverage.py`` twice, for the instance
+as described in `Coverage`_ and for the merger with the files of
+``rtl/sfj_merge.f`` in scope, the points of
+``dv/coverage/merge_cover_points.txt`` and the exclusions of
+``dv/coverage/merge_exclusions.txt``. The targets are the same (90% of the
+line points and 90% of the branch points of the merger, and every listed
+point hit by its test). Either run failing fails the target, and both
+always run. The merger's outputs are placed in ``build/cov/merge``, with
+the files of the table in `Running coverage`_.
+
+Four instances and the merger
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_chip4`` connects four ``sfj_top`` instances to one ``sfj_merge``, each
+instance's ``m_out_data``, ``m_out_valid`` and ``m_out_first`` driving its
+port. Instance p covers global core columns 16p to 16p+15 of a plane of 64
+by 40 towers, and its sector column c is global column 16p - 6 + c, so
+global columns -6 to -1 and 64 to 69 are the outer halos of instances 0 and
+3. ``dv/model/gen_chip4.py`` draws the global plane, writes the event file
+of each instance and runs the instance model on it, turns the four
+instances' expected frames, at their clocks, into the ``WORD`` records of a
+merger events file with the merger's own reset and ``DELAY`` writes, and
+runs the merger model and its independent check on that file. It also
+checks the merged frames against an answer taken from the global plane
+alone: each size's list is the best 12 jets of the region, and the sums,
+counts, rounded vectors, present and bad bits and crossing numbers agree,
+with every merged frame 16 clocks after the latest instance's beat 0.
+
+The bench drives each instance with the lane, TTC and APB models of
+``tb_top`` (``dv/tb/chip4_instance.sv``), compares each instance's frames
+with ``tb_out_monitor``, and compares the merged output and the merger's
+APB responses with ``tb_merge_monitor``. Each instance file ends with a
+``RESYNC`` in its last slot and no later marker, so that the last merged
+frame is whole when the run ends.
+
+======================= ===== =============================================================
+Test                    Seed  Stimulus
+======================= ===== =============================================================
+``chip4_clean``         71    14 directed crossings with jets on every boundary between two
+                              instances and deposits that straddle them, towers in both
+                              outer halos, 16 jets in one crossing and equal-ET ties, then
+                              8 random crossings
+``chip4_reset``         72    Instance 3 reset in beat 1 of a frame while the others run
+``chip4_reset_beat9``   74    Instance 3 reset in beat 9
+``chip4_reset_port1``   78    Instance 1 reset in beat 3
+``chip4_delay``         73    Instance 2's marker, lanes and APB 3 clocks late, the other
+                              ports' ``DELAY`` set to 3
+``chip4_delay_1``       76    Instance 1 late by 1 clock
+``chip4_delay_7``       77    Instance 3 late by 7 clocks
+======================= ===== =============================================================
+
+An instance that is reset stays unlocked, so its port is bad in the slot
+that its reset cuts and absent after. The tests swap in missing-HT tables
+(each instance with its own 16 columns), sum and count thresholds at the
+lock, so the merged sums and vectors are not trivial. They run in the
+four-state simulator alone, at 40 to 70 s a run on a loaded machine: a
+Verilator build of four instances had produced no C++ after 12 minutes at
+two jobs and used about 10 GB.
