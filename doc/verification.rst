@@ -1451,6 +1451,45 @@ Mutant   Line                          Behaviour that the fault changes         
                                        ORed instead of added
 ======== ============================= ============================================ ==================
 
+The merger's share of eight rows, ``m041`` to ``m048``, was drawn by
+``make mutants-draw`` once its tests passed, four in control logic and four
+in data, and the rows were run on their own in the four-state simulator
+before the merger's units joined ``dv/mutants/units_enabled.txt``:
+
+======== ================================ ============================================ ==================
+Mutant   Line                             Behaviour that the fault changes             Outcome
+======== ================================ ============================================ ==================
+``m041`` ``sfj_merge_rx.v`` vote           A port loses the lead of its number where    Killed by
+                                           no lower port carries it                     ``merge_random``
+``m042`` ``sfj_merge_rx.v`` zeroing        The reset term is ORed into the beat mask,   Killed by
+                                           so every word is kept outside reset          ``merge_random``
+``m043`` ``sfj_merge_sort.v`` held beat    The even list beat is also captured on odd   Survived, waived
+                                           beats and while idle                         (reason in the table)
+``m044`` ``sfj_merge_net_below.v``         The borrow prefix ANDs a generate term       Killed by
+         comparator                                                                     ``merge_random``
+``m045`` ``sfj_merge_sum.v`` vectors       The high bits of the rounding increment are  Killed by
+                                           ones                                         ``merge_extremes``
+``m046`` ``sfj_merge_tx.v`` flag copy      The lane flags are copied from every beat    Killed by
+                                           but beat 0                                   ``merge_basic``
+``m047`` ``sfj_merge_csr.v`` decode        The control group of the decode is inverted  Killed by
+                                                                                        ``merge_registers``
+``m048`` ``sfj_merge_csr.v`` read select   A default that the port loop always          Survived, proved
+                                           overwrites                                   equivalent
+======== ================================ ============================================ ==================
+
+``m048`` is proved equivalent by ``dv/mutants/eqy/m048.ys`` in 2.3 s, and
+the same script ends unproven, as it must, on a copy that inverts the
+select that the loop writes. ``m043`` changes only held words that are
+overwritten before they are read, because the receiver always sends the
+even list beat in the clock before the odd one. A sequential equivalence
+of ``sfj_merge`` at one step could not pair the network registers, which
+run freely and differ between slots, and a SymbiYosys miter of two sort
+units under that beat order had proved 11 steps of the base case and no
+step of the induction when it was stopped after 8 minutes. The row is
+waived, beside ``m027``. ``dv/mutants/eqy/prove.py`` now copies every
+header of ``rtl/`` into both copies, because the merger's stubs need
+``sfj_merge_defs.vh``, and ``m027`` ends as before with 3 bits unproven.
+
 Merger
 ------
 

@@ -47,7 +47,8 @@ def stub(text, name):
 
 def copy_design(side, read_files):
     os.makedirs(side)
-    stubs = ['`include "sfj_defs.vh"\n']
+    headers = sorted(glob.glob(os.path.join(ROOT, "rtl", "*.vh")))
+    stubs = [f'`include "{os.path.basename(path)}"\n' for path in headers]
     sources = sorted(glob.glob(os.path.join(ROOT, "rtl", "**", "*.v"), recursive=True))
     for path in sources + sorted(glob.glob(MACROS)):
         text = read_source(path)
@@ -57,7 +58,8 @@ def copy_design(side, read_files):
                 handle.write(text)
         else:
             stubs += [stub(text, module) for module in re.findall(r"^\s*module\s+(\w+)", text, re.M)]
-    shutil.copy(os.path.join(ROOT, "rtl", "sfj_defs.vh"), side)
+    for path in headers:
+        shutil.copy(path, side)
     with open(os.path.join(side, "stubs.v"), "w") as handle:
         handle.write("\n".join(stubs))
 
