@@ -1497,9 +1497,7 @@ Merger
 ``tb_merge`` (``dv/merge``). It drives the four ports and the APB port from
 an events file and compares every output beat and every APB response with
 an expected file from the merger model, ``dv/model/sfm_model.py``. Both
-files and their formats are described in the merger part of
-:doc:`interface` and in the docstrings of the generator and the model. A
-second script, ``dv/model/sfm_check.py``, checks the expected file against
+formats are given below. A second script, ``dv/model/sfm_check.py``, checks the expected file against
 the events file on its own, so that a fault shared by the model and the
 design is still found.
 
@@ -1527,6 +1525,40 @@ cut it, a merged frame within 16 clocks of a reset, a bit that the frame
 layout leaves unused, an empty jet word that is not zero, a wrong CRC in
 beat 11, and ``s_apb_pready`` outside an access phase or while ``rst_n``
 is low. ``tb_merge`` prints no ``tb: cover`` lines.
+
+Merger event and expected files
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both files are text, one record a line, with ``#`` starting a comment and
+numbers in decimal unless they are hex fields. Clock t is the clock that
+rising edge t ends, counted from 0 at the start of the run.
+
+============================== ==============================================================
+Record of ``merge_events.txt`` Meaning
+============================== ==============================================================
+``CLOCKS n``                   The run has clocks 0 to n-1
+``RESET t0 t1``                ``rst_n`` is low in clocks t0 to t1; the first is ``RESET 0 k``
+``WORD t p v f HEX``           The pins of port p in clock t: valid v, first f and 64 hex
+                               digits of data; a port and clock not listed is all zero
+``APB t R ADDR``               A read with its setup phase in clock t
+``APB t W ADDR DATA STRB``     A write with its setup phase in clock t
+============================== ==============================================================
+
+The APB model holds ``psel`` and ``penable`` until it sees ``pready``, or
+drops the transfer without a response when ``rst_n`` is low, and accesses
+never overlap.
+
+================================ ============================================================
+Record of ``merge_expected.txt`` Meaning
+================================ ============================================================
+``OUT t F HEX``                  ``m_out_valid`` is high in clock t, with ``m_out_first`` F
+                                 and the data; every clock not listed is idle and zero
+``APB t R DATA ERR``             A read completes in clock t with ``prdata`` and
+                                 ``pslverr``; ``pready`` is low in every clock not listed
+``APB t W ERR``                  A write completes in clock t
+``LAT S``                        A slot started in clock S, so a merged beat 0 follows in
+                                 S+16
+================================ ============================================================
 
 Model and independent check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
