@@ -900,7 +900,8 @@ A ``CTRL.CNT_CLEAR`` write that completes in clock c clears every counter
 and offset in clock c+1, so a read whose setup phase is in c+2 or later
 sees zero. When a slot's update falls in that same clock c+1, a counter
 that the slot counts becomes 1 and an offset that the slot sets takes the
-new offset, so no event is lost.
+new offset, so no event is lost. ``CNT_CLEAR`` leaves ``STATUS`` and the
+``DELAY`` registers as they are.
 
 Merger reset
 ~~~~~~~~~~~~
