@@ -516,7 +516,9 @@ def main():
 
     # Build each Verilator model. The one of the most runs is on the critical
     # path, so it gets the jobs that the others and a quarter kept for the
-    # four-state runs leave.
+    # four-state runs leave, and never fewer than five eighths of them. With
+    # the merger's build as a fourth one, the rest left it 3 jobs of 8, and
+    # the coverage build of tb_top took 1,760 s in CI instead of 844 s.
     builds = {}
     for test, simulator in runs:
         if simulator == "verilator":
@@ -526,7 +528,7 @@ def main():
     build_works = {}
     for key, users in builds.items():
         if key == largest:
-            jobs = max(1, args.jobs - others - args.jobs // 4)
+            jobs = max(1, args.jobs - others - args.jobs // 4, args.jobs * 5 // 8)
         else:
             jobs = max(1, args.jobs // 8)
         build_works[key] = Work(
