@@ -9,6 +9,12 @@ each size, with per-size sums, counts and missing-HT vectors, in a 12-beat
 output frame a constant 39 clocks after the crossing's nominal trailer. It
 has no back-pressure anywhere.
 
+A companion block, `sfj_merge`, takes the output frames of four instances
+and sends one frame for the whole region of 64 × 40 towers a constant 16
+clocks after the latest instance's frame: the twelve leading jets of each
+size over the four cores, the summed ET sums and counts, the missing HT
+rounded once, and the error flags of every instance.
+
 Release 1.0 is revision 1 in the low byte of the `ID` register and is
 commit 054fdc1. This RTL is revision 2, which adds the missing-HT vector
 sum of each size and its two column tables. The figures below were
@@ -44,13 +50,28 @@ section further down.
   core column, multiplied by programmable cosine and sine tables and sent
   as exact 33-bit vectors with a saturated flag, so that the vectors of
   several instances add up exactly.
+- The merger of four instances (`sfj_merge`): a delay line of 0 to 7
+  clocks per port, slots started by the first beat 0, a crossing vote that
+  excludes the ports of another crossing, a CRC-32 check of every port at
+  256 bits a clock, empty words where a port's valid falls, one pipelined
+  merge network for the three sizes with an order check of every list,
+  exact vector sums rounded once to nearest even, and its own APB4
+  registers with saturating per-port counters.
 - APB4 registers with double-buffered configuration that swaps at an orbit
   marker under a common `swap_enable` input, per-lane error counters,
   latency measurement, and an 8-crossing spy of input and output with
   playback.
 
-The interface, every register and the bit-exact arithmetic are specified in
-[doc/interface.rst](doc/interface.rst). The unit timing contract is in
+```
+ inst0..3 out[4 x 256] -> merge rx (entry, delay lines, slot, vote, frame CRC) -+-> merge sort (one network, a size every 2 clocks) -+
+                                ^ DELAY                                          +-> merge sum (sums, counts, MHT, one rounding) -----+-> merge tx -> out[4]
+ APB <-----> merge csr (ID, CTRL, STATUS, DELAY, OFFSET, counters) <- slot status
+```
+
+The interface, every register and the bit-exact arithmetic of the instance
+and the merger are specified in [doc/interface.rst](doc/interface.rst), and
+the merger's register map for software is in
+[include/sfj_merge_regs.h](include/sfj_merge_regs.h). The unit timing contract is in
 [doc/microarchitecture.rst](doc/microarchitecture.rst).
 
 ## Measured results
@@ -93,6 +114,18 @@ that made them, are in [tools/README.rst](tools/README.rst).
 Known issues, unmet targets and gaps in the checks are listed, one a line
 with its reason, in [dv/tests/known_issues.txt](dv/tests/known_issues.txt).
 
+### Merger
+
+| Figure | Result | Target | Measured by |
+|---|---|---|---|
+| Latency, delayed beat 0 to merged beat 0 | 16 clocks in every slot of the 14 merger tests (66,334 frames) and the 7 four-instance tests, checked in every slot by the monitor and by `a_out_latency` | constant, at most 16 | `make test` (`merge_*`, `chip4_*`) |
+| Merged lists, sums, counts and rounded vectors | every frame equal bit for bit to the merger model, whose frames the independent check confirms with a plain sort of the 48 entries and Python integers | the 12 leading entries, exact sums and one rounding | `make test` |
+| Whole merger at 480 MHz, slow ASAP7 corner | worst slack +152.4 ps, no failing endpoint; 68,475 cells; two runs on the same RTL agree | no negative slack | `make synth TOP=sfj_merge` |
+| Layout of the whole merger, slow and fast corner | 85,794 cells on a 150.5 um die, setup +613.6 / +835.8 ps, hold +24.2 / +8.3 ps, every net routed, no router DRC or antenna violation, routed netlist proved equal to its RTL | every net routed, no violation, no negative slack, equivalent | `make pnr PNR_UNITS=sfj_merge` |
+| Synthesized netlist from X | `merge_basic` passes, 240 beats and 27 responses match, every control output known on all 401 clocks after reset | one merger test passes, control outputs known after reset | `make gatesim TOP=sfj_merge` after `make synth TOP=sfj_merge` |
+| Line and branch coverage of the merger RTL, cover points | 88 of 88 lines, 110 of 110 branches, 44 of 44 cover points; 23 points of functions that run only at elaboration are excluded, each with its reason | 90%, every cover point hit | `make coverage` |
+| Merge network proof | sorted, every output an input, none better left out, by k-induction at lists of 3, 4 and 6 with a 2-bit ET | a proof at a reduced size | `make formal` |
+
 ## Release 1.0
 
 Release 1.0 (commit 054fdc1) is the block without missing HT. Every unit but
@@ -124,17 +157,22 @@ target's result and time, and the whole log of every target that failed.
 The logs are kept in `build/ci/`. With `make -j`, make runs coverage after
 test when you ask for both.
 
-- `make lint` runs Verilator `-Wall` and slang on the block and on every
-  unit's file list, with the waivers and their reasons in `rtl/lint/`.
-- `make test` runs the top-level, two-instance and unit tests of
-  `dv/tests/tests.txt` in Verilator and in the four-state simulator, on
-  fixed seeds with assertions on. Each test generates its events with
-  `dv/model/gen_scenario.py`, and the reference model `dv/model/sfj_model.py`
-  writes the expected frames. The longest runs start first. The Verilator
-  build of `tb_top` counts lines and branches, and each of its runs leaves
-  its coverage data in its run folder.
-- `make elab` reads the block in synthesis lint and refuses latches,
-  combinational loops and undriven or multiply driven nets.
+- `make lint` runs Verilator `-Wall` and slang on the instance, the merger
+  and every unit's file list, with the waivers and their reasons in
+  `rtl/lint/` or beside the lines they waive.
+- `make test` runs the top-level, two-instance, merger, four-instance and
+  unit tests of `dv/tests/tests.txt` in Verilator and in the four-state
+  simulator, on fixed seeds with assertions on. Each instance test generates
+  its events with `dv/model/gen_scenario.py`, and the reference model
+  `dv/model/sfj_model.py` writes the expected frames. Each merger test
+  takes its frame streams from `dv/model/gen_merge.py`, which runs the
+  merger model `dv/model/sfm_model.py` and its independent check
+  `dv/model/sfm_check.py`. The longest runs start first. The Verilator
+  builds of `tb_top` and `tb_merge` count lines and branches, and each of
+  their runs leaves its coverage data in its run folder.
+- `make elab` reads the instance and the merger in synthesis lint and
+  refuses latches, combinational loops and undriven or multiply driven
+  nets.
 - `make mutants` runs the one-line RTL faults of `dv/mutants/mutants.tsv`
   for the units listed in `dv/mutants/units_enabled.txt`.
 - `make coverage` merges the line and branch data of the `tb_top` runs of
@@ -142,31 +180,44 @@ test when you ask for both.
   reasons in `dv/coverage/`. It also counts the cover points of the
   datapath checkers (`rtl/chk/sfj_cov.f`) and fails when one of
   `dv/coverage/cover_points.txt` is missing or never hit, or is not hit by
-  the test named beside it. A run whose data is missing, or was made from
-  other sources, runs again first, so `make coverage` also works alone.
+  the test named beside it. It then does the same for the merger, from the
+  `tb_merge` runs, with `dv/coverage/merge_exclusions.txt` and
+  `dv/coverage/merge_cover_points.txt`. A run whose data is missing, or was
+  made from other sources, runs again first, so `make coverage` also works
+  alone.
 - `make formal` runs the SymbiYosys proofs of `dv/formal/` and the
   deliberate test bugs that show each proof can fail. Every proved property
   is also a concurrent assertion in the bound checkers, so it runs in every
-  simulation. It holds 20 proofs and 9 test bugs, which `make formal
-  JOBS=3` passed in 391 s.
+  simulation. It holds 23 proofs and 11 test bugs, three proofs and two
+  test bugs of them for the merger's network.
 - `make accuracy` compares the jets of the `accuracy` test with a
   double-precision model.
-- `make synth` synthesizes and times the whole instance. `make gatesim`,
-  after `make synth`, runs the `basic` test on the synthesized netlist with
-  every flop starting unknown and checks that every control output is
-  known from the first clock after reset. `make pnr` lays out the block
-  unit by unit from one config (`syn/config.mk`) and one SDC
-  (`syn/constraints.sdc`), because the instance is far past 40,000 cells.
+- `make synth` synthesizes and times the whole instance, and `make synth
+  TOP=sfj_merge` the whole merger. `make gatesim`, after `make synth`, runs
+  the `basic` test on the synthesized netlist with every flop starting
+  unknown and checks that every control output is known from the first
+  clock after reset, and `make gatesim TOP=sfj_merge` does the same with
+  `merge_basic`. `make pnr` lays out the instance unit by unit from one
+  config (`syn/config.mk`) and one SDC (`syn/constraints.sdc`), because the
+  instance is far past 40,000 cells. The merger is laid out whole, from the
+  same config and SDC, with `make pnr PNR_UNITS=sfj_merge`.
 
 In a fresh clone on 8 cores, with an empty `HOME`, `.ci/run` passed all
-six targets in 1,196 s, within the half-hour aim: 106 test runs, 31 mutants
-killed and one waived (m027, with its reason in the table), 20 proofs and 9
-deliberate test bugs. The longest lane was `make test` (1,195 s). In it the
-Verilator build of `tb_top` with coverage counters took 844 s beside the
-other lanes, which run at a lower priority, and the longest run,
-`counters_saturate` in Verilator, took 350 s. `make formal` took 831 s and
-`make lint` 665 s in their lanes. Release 1.0 passed the same way in
-1,130 s. The test runner stops a Verilator build after an
+six targets in 2,535 s, within the 45-minute limit but past the half-hour
+aim: 143 test runs, 37 mutants killed, m027 and m043 waived and m048
+proved equivalent (each with its reason in the table), 23 proofs and 11
+deliberate test bugs. The longest lane was `make test` (2,531 s). In it the
+Verilator build of `tb_top` with coverage counters took 1,760 s beside the
+other lanes, which run at a lower priority, and the longest run after it,
+`counters_saturate` in Verilator, took 769 s. `make formal` took 1,747 s,
+`make lint` 1,386 s and `make mutants` 626 s in their lanes. The same
+machine ran about twice as slowly as the one that measured revision 2
+without the merger in 1,196 s (its build of `tb_top` took 844 s and
+`counters_saturate` 350 s). A second run on a fresh clone, after the runner
+gave the build of `tb_top` 5 of 8 jobs instead of 3, failed only in `make
+test`: the build took 1,593 s, and `counters_saturate` in Verilator reached
+its limit of 1,500 s at 87% of its frames while it ran alone, at about half
+the speed of the first run. Release 1.0 passed the same way in 1,130 s. The test runner stops a Verilator build after an
 hour and a run at the limit of its line in the test list.
 
 Which tool runs each step, with versions and commands, is in
@@ -177,9 +228,9 @@ and SciPy.
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | The RTL, one folder per unit, `sfj_top.f` and a file list per unit; `rtl/chk/` holds the bound checkers |
-| `include/` | `sfj_regs.h`, the register header for software |
-| `dv/` | Testbenches, reference model, test list, mutants, macro models; `dv/tests/cases/` holds small directed event files |
+| `rtl/` | The RTL, one folder per unit, `sfj_top.f`, `sfj_merge.f` and a file list per unit; `rtl/merge/` holds the merger and `rtl/chk/` the bound checkers |
+| `include/` | `sfj_regs.h` and `sfj_merge_regs.h`, the register headers for software |
+| `dv/` | Testbenches (`dv/tb/`, and `dv/merge/` for the merger), reference models, test list, mutants, macro models; `dv/tests/cases/` holds small directed event files |
 | `doc/` | Specification, microarchitecture, verification plan, design review, model |
 | `syn/` | Timing constraints and the layout config |
 | `tools/` | Tool-specific make include and scripts |
