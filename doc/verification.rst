@@ -1330,18 +1330,36 @@ later draw only adds rows.
 
 Each unit has a share of two or three faults, split into control and data
 faults. The missing-HT unit ``sfj_mht`` has one of each, and its faults are
-checked by ``mht_random``.
+checked by ``mht_colsum``.
 
 ``scripts/mutants_run.py`` runs the rows of the units listed in
-``dv/mutants/units_enabled.txt``, which now lists all thirteen units. It copies
-``rtl`` for each mutant, replaces the line (found by its exact text when it
-has moved), and runs the row's test in the four-state simulator. A mutant is
-killed when the test fails, which includes a failed assertion of the bound
-checkers and the testbench watchdog. A build error or a wall-clock time-out
-is no kill. A test on the known-issues list kills nothing. Rows marked
-``equivalent`` or ``waived`` are not run. The verdicts go to
+``dv/mutants/units_enabled.txt``, which lists every unit of the instance and
+the merger. The event and expected files of each named test do not depend on
+the RTL, so they are generated once, under ``build/mutants/tests``. The runner
+then copies ``rtl`` for each mutant, replaces the line (found by its exact
+text when it has moved), copies the test's files in, and runs the row's test
+in the four-state simulator. A mutant is killed when the test fails, which
+includes a failed assertion of the bound checkers and the testbench watchdog.
+A build error or a wall-clock time-out is no kill. The simulator builds and
+runs the copy in one step, and no separate elaboration is made when the log of
+a failed run holds the testbench's first line (``tb: test NAME, seed ...``),
+which only a design that built can print. A failed run without that line is
+elaborated on its own, and counts as no kill when the elaboration fails. A
+test on the known-issues list kills nothing. Rows marked ``equivalent`` or
+``waived`` are not run. The verdicts and the time of each mutant go to
 ``build/mutants/results.tsv``, and the target fails unless every run mutant
 is killed.
+
+Each run gets ``+max_errors=1``, so that the testbench stops at the first
+error that it counts instead of running on to its error limit. The testbench
+stops only after an error and then fails the test, so the plusarg changes no
+verdict. The mutants whose tests have the most crossings start first.
+
+The test of a row may be replaced by another test of ``dv/tests/tests.txt``
+only when a run of the mutant against that test kills it. Most rows of the
+datapath units, the receiver, the timing control and the output unit name
+``pileup_above``, a test of 10 crossings that kills each of them, and the two
+rows of ``sfj_mht`` name ``mht_colsum``.
 
 To run the mutants of one unit, list only that unit in a copy of the units
 file and pass it to the runner:
