@@ -824,21 +824,21 @@ state. The compactor and the bitonic levels hold no state beyond their own
 latency and are checked from an arbitrary initial state, so their bounded
 proofs cover every clock.
 
-======================== ===================== ================ ======== ===========
-Proof                    Unit                  Kind             Depth    Run time
-======================== ===================== ================ ======== ===========
-``sort_compact``         ``sfj_sort_compact``  Bounded          4        1046-2053 s
-``sort_bitonic_level``   ``sfj_sort_bitonic``  k-induction      2        3-5 s
-``ttc``                  ``sfj_ttc``           k-induction      12       4-5 s
-``rx_lane``              ``sfj_rx``            Bounded          40       283 s
-``sort_merge``           ``sfj_sort_merge``    k-induction      14       246 s
-``lmax_spacing``         ``sfj_lmax``          k-induction      8        52-173 s
-``lmax_spacing_reach``   ``sfj_lmax``          Cover            20       121-304 s
-``lmax_order``           ``sfj_lmax``          k-induction      7        55-97 s
-``merge_net_list3``      ``sfj_merge_net``     k-induction      8        4 s
-``merge_net_list4``      ``sfj_merge_net``     k-induction      8        6 s
-``merge_net_list6``      ``sfj_merge_net``     k-induction      10       449 s
-======================== ===================== ================ ======== ===========
+======================== ===================== ============ ====== ================ =======================
+Proof                    Unit                  Kind         Depth  Solver           Run time (CPU)
+======================== ===================== ============ ====== ================ =======================
+``sort_compact``         ``sfj_sort_compact``  Bounded      4      Yices            206-247 s (145-164 s)
+``sort_bitonic_level``   ``sfj_sort_bitonic``  k-induction  2      Yices            2-7 s (3-10 s)
+``ttc``                  ``sfj_ttc``           k-induction  12     Yices            13 s (12 s)
+``rx_lane``              ``sfj_rx``            Bounded      40     Yices            168 s (128 s)
+``sort_merge``           ``sfj_sort_merge``    k-induction  14     Yices, Bitwuzla  78 s (68 s)
+``lmax_spacing``         ``sfj_lmax``          k-induction  8      Yices            101 s (88 s)
+``lmax_spacing_reach``   ``sfj_lmax``          Cover        20     Yices            238 s (172 s)
+``lmax_order``           ``sfj_lmax``          k-induction  7      Yices            102-125 s (93-106 s)
+``merge_net_list3``      ``sfj_merge_net``     k-induction  8      Yices            4 s (5 s)
+``merge_net_list4``      ``sfj_merge_net``     k-induction  8      Yices            9 s (12 s)
+``merge_net_list6``      ``sfj_merge_net``     k-induction  10     Bitwuzla         100 s (96 s)
+======================== ===================== ============ ====== ================ =======================
 
 The ``merge_net`` proofs take the merger's network module at lists of 3, 4
 and 6 entries with a 2-bit ET. Four free lists, each assumed sorted, with
@@ -848,37 +848,18 @@ entry must be an input entry with its own key and appear once, an empty
 output must be zero, and no input entry whose key beats an output entry
 may be left out. Lists of 3 and 6 use the padding and the pruning of the
 full size of 12, which lists of 4 do not need. The full size was not
-proved. The run times are from one run of the three proofs with
-``run_formal.py`` at 2 jobs. The same properties run at the full size in
-every merger simulation, in ``sfj_merge_sort_chk``.
+proved. The same properties run at the full size in every merger
+simulation, in ``sfj_merge_sort_chk``.
 
-The run times come from one run of ``dv/formal/run_formal.py`` with every
-proof and test bug in parallel, on 8 cores that other jobs loaded to
-between 10 and 20, so they are upper figures. That run took about 17 minutes, and
-``ttc``, then proved by PDR, took most of it. The figures of ``sort_compact`` (now three
-clocks deep, so depth 4) and its test bug come
-from a later run with three proofs at a time on 8 cores that other jobs
-loaded to between 27 and 48, and those of ``sort_merge`` (groups merged in
-pairs) and its test bug from a run of their own.
-The two ``lmax_spacing`` rows were timed in runs of their own, with
-``dv/formal/run_formal.py`` on a proof list of those rows and their test
-bugs, two jobs at a time, while other jobs loaded the 8 cores to about 45.
-The solver and Yosys took 30 to 54 s and 66 to 98 s of processor time. In
-one run on the same machine with its memory used up, reading the design
-took 12 minutes, ``lmax_spacing`` took 784 s and the cover task did not
-finish within 900 s.
-
-The ``lmax_order`` rows and their test bugs were timed in one run of
-``make formal JOBS=3``, which passed all 20 proofs and 9 test bugs in
-1,028 s on 8 cores shared with other jobs, while ``ttc`` was still proved
-by PDR (468 s). With ``ttc`` proved by k-induction, ``make formal JOBS=3``
-passed all 20 proofs and 9 test bugs in 391 s on 8 cores at a load of 4
-to 6. The slowest proofs in that run were ``sort_merge`` (160 s),
-``sort_compact`` (59 to 73 s a task) and ``lmax_spacing_reach`` (71 s), and
-``ttc`` took 5 s. The induction of ``sort_merge`` closes only at the last
-step that depth 14 allows, and the base case takes about 10 s of its time.
-``rx_lane`` is bounded, and its depth of 40 is what reaches the first
-crossings after a lock.
+The run times in the tables come from one run of ``make formal JOBS=2``,
+which passed all 23 proofs and 11 test bugs in 1,693 s, with 2,578 s of
+processor time, on 8 cores at a load of 8 to 20. The runner prints the
+processor time of SymbiYosys and every process that it started beside the
+wall time, and the tables give it in parentheses, because it depends less
+on the load. A k-induction proof runs its base case and its induction side
+by side, so it can use two cores. The induction of ``sort_merge`` closes
+only at the last step that depth 14 allows. ``rx_lane`` is bounded, and its
+depth of 40 is what reaches the first crossings after a lock.
 
 ``sort_compact`` runs in seven tasks. Each leaves twelve candidate positions
 of one size free and holds the others at zero, because the solver closed no
@@ -1066,6 +1047,47 @@ beside a seed-passing earlier neighbour whose key is equal above one part
 and differs inside it, once for each part. It is not run by ``make
 formal``. Run on its own, it reached all four covers at step 5 in 331 s.
 
+Solvers
+~~~~~~~
+
+Every proof runs ``yosys-smtbmc`` with Yices, except two. ``merge_net_list6``
+uses Bitwuzla for its base case and its induction. ``sort_merge`` has two
+engines, Yices for the base case (``--basecase``) and Bitwuzla for the
+induction (``--induction``), and SymbiYosys combines their results into one
+proof by k-induction. The kind and the depth of both proofs are unchanged.
+The solvers were compared by running SymbiYosys on one task at a time, on 8
+cores that other jobs loaded to between 13 and 19, and the table gives the
+processor time of each run.
+
+============================== ======= ======== =========
+Proof                          Yices   Bitwuzla Boolector
+============================== ======= ======== =========
+``merge_net_list6``            466 s   74 s     over 168 s
+``sort_merge``                 323 s   98 s     210 s
+``rx_lane``                    112 s   316 s
+``sort_compact_size0_offset0`` 152 s   157 s
+``lmax_order_row0``            92 s    178 s
+============================== ======= ======== =========
+
+Boolector was stopped on ``merge_net_list6`` after 168 s, more than twice
+the time that Bitwuzla needed. For ``sort_merge``, Yices took 19 s for the
+base case alone, and Bitwuzla about as long for the base case as for the
+induction, so each solver takes the half that it does faster. PDR (``abc
+pdr``) did not prove ``sort_merge`` within 420 s, and it cannot take the
+``merge_net`` harness, whose netlist keeps undefined bits that the AIG
+export refuses. Yices without its check of the assumptions at each step
+(``--nopresat``) took 161 s on ``sort_compact_size0_offset3``, against
+158 s with it.
+
+Nearly all the time of ``merge_net_list6`` goes to the first clock whose
+output list is checked, which is step 8 of the base case and the induction
+over 8 clocks. With Yices, the proof took 466 s of processor time. In
+copies of the harness that kept one group of assertions each, its base case
+up to step 8 took 4 s for the order, 38 s for the own key and the empty
+entries, 15 s for listing each entry once and 10 s for leaving none out.
+Checking all of them at once is therefore what costs the time, and
+Bitwuzla takes the whole proof in 74 s.
+
 Proofs that do not close
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1131,52 +1153,56 @@ on the copy. ``dv/formal/test_bugs.tsv`` lists them. ``ttc_busy_short``
 fails first on the helper invariant of the busy count, at step 3 of the
 base case.
 
-======================== ============================================ ============================== ========
-Bug                      Change in the copy                           Proof that fails               Run time
-======================== ============================================ ============================== ========
-``compact_short_prefix`` ``LEVELS`` of ``sfj_sort_compact`` is 5, so  ``sort_compact``, size 0,      500 s
+======================== ============================================ ============================== ==============
+Bug                      Change in the copy                           Proof that fails               Run time (CPU)
+======================== ============================================ ============================== ==============
+``compact_short_prefix`` ``LEVELS`` of ``sfj_sort_compact`` is 5, so  ``sort_compact``, size 0,      128 s (113 s)
                          ranks count only the last 32 positions       positions from 0
-``level_direction``      A bitonic level orders its pairs by          ``sort_bitonic_level``,        5 s
+``level_direction``      A bitonic level orders its pairs by          ``sort_bitonic_level``,        2 s (2 s)
                          ``DISTANCE`` instead of ``BLOCK``            level 1
-``ttc_busy_short``       ``BUSY_LAST`` of ``sfj_ttc`` is 46, a        ``ttc``                        1 s
+``ttc_busy_short``       ``BUSY_LAST`` of ``sfj_ttc`` is 46, a        ``ttc``                        4 s (3 s)
                          47-clock busy window
-``rx_xnum_low_byte``     ``sfj_rx_lane`` compares only bits 7:0 of    ``rx_lane``                    43 s
+``rx_xnum_low_byte``     ``sfj_rx_lane`` compares only bits 7:0 of    ``rx_lane``                    27 s (25 s)
                          the crossing number
-``merge_tie_incoming``   The incoming entry wins a tie in             ``sort_merge``                 13 s
+``merge_tie_incoming``   The incoming entry wins a tie in             ``sort_merge``                 21 s (19 s)
                          ``sfj_sort_merge``
-``lmax_below_dropped``   A neighbour in the group below imposes       ``lmax_spacing``               82-345 s
+``lmax_below_dropped``   A neighbour in the group below imposes       ``lmax_spacing``               83 s (78 s)
                          nothing in ``sfj_lmax_size``
-``lmax_earlier_dropped`` An earlier neighbour in the same group       ``lmax_spacing``               83-368 s
+``lmax_earlier_dropped`` An earlier neighbour in the same group       ``lmax_spacing``               77 s (68 s)
                          imposes nothing in ``sfj_lmax_size``
-``lmax_tie_later``       Part 0 of the comparison in                  ``lmax_order``, row 1          64 s
+``lmax_tie_later``       Part 0 of the comparison in                  ``lmax_order``, row 1          88 s (84 s)
                          ``sfj_lmax_size`` lets the later key win a
                          tie
-``lmax_top_reversed``    Part 3 of the comparison in                  ``lmax_order``, row 2          64 s
+``lmax_top_reversed``    Part 3 of the comparison in                  ``lmax_order``, row 2          102 s (84 s)
                          ``sfj_lmax_size`` is reversed, so the lower
                          sum wins there
-======================== ============================================ ============================== ========
+======================== ============================================ ============================== ==============
 
 Two more deliberate test bugs break the merger's network:
 
-=============================== ========================================= ==================== ========
-Bug                             Change in the copy                        Proof that fails     Run time
-=============================== ========================================= ==================== ========
-``merge_net_rising_distance``   The half-cleaner distances of a merge run ``merge_net_list4``  3 s
+=============================== ========================================= ==================== ==============
+Bug                             Change in the copy                        Proof that fails     Run time (CPU)
+=============================== ========================================= ==================== ==============
+``merge_net_rising_distance``   The half-cleaner distances of a merge run ``merge_net_list4``  4 s (3 s)
                                 upward instead of downward
-``merge_net_empty_not_cleared`` The first level keeps an empty second     ``merge_net_list3``  2 s
+``merge_net_empty_not_cleared`` The first level keeps an empty second     ``merge_net_list3``  3 s (3 s)
                                 entry with its garbage instead of
                                 clearing it
-=============================== ========================================= ==================== ========
+=============================== ========================================= ==================== ==============
 
 Running the proofs
 ~~~~~~~~~~~~~~~~~~
 
 ``make formal`` runs ``dv/formal/run_formal.py``, which runs every proof of
 ``dv/formal/proofs.tsv`` and every deliberate test bug in parallel. It
-prints a line as each one starts and ends and closes with
+prints a line as each one starts and ends, with its wall time and the
+processor time of SymbiYosys and everything it started, and closes with
 ``formal: N passed, N failed``. A proof passes only when SymbiYosys reports
 PASS, and a test bug passes only when its proof reports FAIL. An error, a
 time-out or an undecided proof fails, and so does a missing tool. Each run
+has a process group of its own, so that a time-out also stops the solvers
+of that run. The proofs start in the order of ``dv/formal/proofs.tsv``,
+longest first, and the test bugs follow in the order of their proofs. Each run
 leaves its SymbiYosys folder and log under ``build/formal``, and a failed
 proof leaves its counterexample there as ``engine_0/trace.vcd``. You can
 run some of the proofs and test bugs by name:

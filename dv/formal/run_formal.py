@@ -5,13 +5,23 @@ import argparse
 import concurrent.futures
 import os
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[2]
 TOOLS = ["sby", "yosys", "yosys-smtbmc", "yosys-abc", "yices-smt2", "bitwuzla"]
+RUNNING = set()
+PRINT_LOCK = threading.Lock()
+
+
+def say(text):
+    # Print whole lines only, because the workers and the main thread all report
+    with PRINT_LOCK:
+        print(text, flush=True)
 
 
 def read_table(path):
@@ -31,23 +41,59 @@ def sby_status(workdir):
     return words[0] if words else "ERROR"
 
 
+def stop_group(pid):
+    try:
+        os.killpg(pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+
+
 def run_sby(sby_file, task, workdir, timeout):
     prefix = str(workdir)
     command = ["sby", "-f", "--prefix", prefix, str(sby_file), task]
     log = Path(f"{prefix}.log")
     start = time.monotonic()
-    try:
-        with log.open("w") as out:
-            subprocess.run(command, cwd=REPO, stdout=out, stderr=subprocess.STDOUT, timeout=timeout)
-        result = sby_status(Path(f"{prefix}_{task}"))
 
-        # Count a failure that PDR found even when its trace cannot be written
-        # SymbiYosys then ends in ERROR, although the engine reported FAIL.
-        if result == "ERROR" and ") returned FAIL" in log.read_text():
-            result = "FAIL"
-    except subprocess.TimeoutExpired:
-        result = "TIMEOUT"
-    return result, time.monotonic() - start, log
+    # Wait for SymbiYosys itself, to read the processor time of its tree
+    # The run has a process group of its own, so that a time-out also ends
+    # the solvers that SymbiYosys started.
+    with log.open("w") as out:
+        process = subprocess.Popen(command, cwd=REPO, stdout=out, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+    RUNNING.add(process.pid)
+    timed_out = threading.Event()
+
+    def stop():
+        timed_out.set()
+        stop_group(process.pid)
+
+    timer = threading.Timer(timeout, stop)
+    timer.start()
+
+    # End what is left of the group before the process is reaped, while its
+    # number cannot yet be taken by another process
+    os.waitid(os.P_PID, process.pid, os.WEXITED | os.WNOWAIT)
+    timer.cancel()
+    stop_group(process.pid)
+    _, _, usage = os.wait4(process.pid, 0)
+    RUNNING.discard(process.pid)
+    process.returncode = 0
+    cpu = usage.ru_utime + usage.ru_stime
+
+    # The solvers of a killed run were never waited for, so their time is lost
+    if timed_out.is_set():
+        return "TIMEOUT", time.monotonic() - start, None, log
+    result = sby_status(Path(f"{prefix}_{task}"))
+
+    # Count a failure that PDR found even when its trace cannot be written
+    # SymbiYosys then ends in ERROR, although the engine reported FAIL.
+    if result == "ERROR" and ") returned FAIL" in log.read_text():
+        result = "FAIL"
+    return result, time.monotonic() - start, cpu, log
+
+
+def cpu_text(cpu):
+    return "CPU not counted" if cpu is None else f"{cpu:.0f} s CPU"
 
 
 def failed_property(log):
@@ -57,10 +103,10 @@ def failed_property(log):
 
 def proof_job(row, out, timeout):
     name, sby_file, task, kind = row
-    print(f"formal: proof {name} started", flush=True)
-    result, seconds, log = run_sby(REPO / sby_file, task, out / name, timeout)
+    say(f"formal: proof {name} started")
+    result, seconds, cpu, log = run_sby(REPO / sby_file, task, out / name, timeout)
     passed = result == "PASS"
-    detail = f"{kind}, {result}"
+    detail = f"{cpu_text(cpu)}, {kind}, {result}"
     if not passed:
         detail += f", {failed_property(log) or 'see ' + str(log)}"
     return name, passed, seconds, detail
@@ -69,7 +115,7 @@ def proof_job(row, out, timeout):
 def bug_job(row, proofs, out, timeout):
     name, proof, source, old, new = row
     sby_file, task = proofs[proof][1], proofs[proof][2]
-    print(f"formal: test bug {name} started on {proof}", flush=True)
+    say(f"formal: test bug {name} started on {proof}")
     bug_dir = out / "bugs" / name
     shutil.rmtree(bug_dir, ignore_errors=True)
     bug_dir.mkdir(parents=True)
@@ -90,9 +136,9 @@ def bug_job(row, proofs, out, timeout):
     bug_sby = bug_dir / Path(sby_file).name
     bug_sby.write_text("\n".join(lines) + "\n")
 
-    result, seconds, log = run_sby(bug_sby, task, bug_dir / proof, timeout)
+    result, seconds, cpu, log = run_sby(bug_sby, task, bug_dir / proof, timeout)
     caught = result == "FAIL"
-    detail = f"proof {proof} {result}"
+    detail = f"{cpu_text(cpu)}, proof {proof} {result}"
     if caught:
         detail += f", {failed_property(log)}"
     return name, caught, seconds, detail
@@ -126,6 +172,10 @@ def main():
     out = REPO / args.out
     out.mkdir(parents=True, exist_ok=True)
 
+    # Start the test bugs of the longest proofs first, after the proofs
+    rank = {name: index for index, name in enumerate(proofs)}
+    bugs.sort(key=lambda row: rank.get(row[1], len(rank)))
+
     # Run proofs and deliberate test bugs side by side
     passed = failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -134,16 +184,24 @@ def main():
             futures[pool.submit(proof_job, row, out, args.timeout)] = "proof"
         for row in bugs:
             futures[pool.submit(bug_job, row, proofs, out, args.timeout)] = "test bug"
-        for future in concurrent.futures.as_completed(futures):
-            name, ok, seconds, detail = future.result()
-            verdict = "ok" if ok else "FAILED"
-            if futures[future] == "test bug":
-                verdict = "caught" if ok else "NOT CAUGHT"
-            print(f"formal: {futures[future]} {name} {verdict} in {seconds:.0f} s ({detail})", flush=True)
-            if ok:
-                passed += 1
-            else:
-                failed += 1
+        try:
+            for future in concurrent.futures.as_completed(futures):
+                name, ok, seconds, detail = future.result()
+                verdict = "ok" if ok else "FAILED"
+                if futures[future] == "test bug":
+                    verdict = "caught" if ok else "NOT CAUGHT"
+                say(f"formal: {futures[future]} {name} {verdict} in {seconds:.0f} s ({detail})")
+                if ok:
+                    passed += 1
+                else:
+                    failed += 1
+        except KeyboardInterrupt:
+            # Stop the runs, which do not see the terminal's interrupt
+            for future in futures:
+                future.cancel()
+            for pid in list(RUNNING):
+                stop_group(pid)
+            raise
 
     print(f"formal: {passed} passed, {failed} failed")
     return 0 if failed == 0 and passed > 0 else 1

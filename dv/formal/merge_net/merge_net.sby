@@ -10,7 +10,8 @@ list3: depth 8
 list6: depth 10
 
 [engines]
-smtbmc yices
+~list6: smtbmc yices
+list6: smtbmc bitwuzla
 
 [script]
 list4: read_slang --top merge_net_fv -G LIST=4 -G ET_BITS=2 sfj_merge_net_below.v sfj_merge_net_level.v sfj_merge_net_merge.v sfj_merge_net.v merge_net_fv.sv

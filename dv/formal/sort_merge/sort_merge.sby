@@ -6,7 +6,8 @@ mode prove
 depth 14
 
 [engines]
-smtbmc yices
+smtbmc --basecase yices
+smtbmc --induction bitwuzla
 
 [script]
 read_slang --top sort_merge_fv -G ET_BITS=2 -I . sort_bitonic_stub.sv sfj_sort_merge.v sort_merge_fv.sv
