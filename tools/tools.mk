@@ -23,9 +23,20 @@ check-tools:
 # One thread a run, so that each run is one of the runner's jobs. With its
 # default threads a run took three cores, and in CI the runs beside the
 # Verilator build of tb_top left that build a quarter of a core a process.
-export SIM4_CMD := $(POPPY) sim --threads 1 --build-threads 1 -f {filelist} --top {top} --seed {seed} {random_start}
+export SIM4_CMD := $(POPPY) sim --threads 1 --build-threads 1 {cache} -f {filelist} --top {top} --seed {seed} {random_start}
 export SIM4_RANDOM_START := --two-state=random:{seed} --two-state-module {module}
 export SIM4_ELAB_CMD := $(POPPY) elab -f {filelist} --top {top}
+
+# Compile cache of make test, one folder for each top and file list
+# poppy keys its cache by the command line without the seed, plusargs and
+# --two-state options, checks an entry against the stat of every file it
+# reads and writes through a new file and a link, so runs that start
+# together are safe. It wrote no entry for tb_merge and tb_sort. A cached
+# run gains most on tb_top and little where the design starts from a
+# random state. The mutants run each test once in a copy of their own,
+# where the cache would only add a write of about a gigabyte, so only
+# make test sets it.
+test: export SIM4_CACHE := --cache {folder}
 
 # Elaboration check
 # The chip rules refuse combinational loops and undriven or multiply driven
