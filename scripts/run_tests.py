@@ -30,7 +30,9 @@ time for the long tests, then by the crossings of their event file. With
 default --coverage-top from --coverage-filelist) also counts lines and
 branches, and each of its runs writes coverage.dat in its run folder with
 coverage.key, a hash of the sources, the build and the test's line, beside
-it when the run passes. A build is reused while its own key holds.
+it when the run passes. A build is reused while its own key holds. With
+SIM4_CACHE set, the four-state runs of one build share a compile cache
+folder, and one of its shortest runs goes first to fill it.
 """
 
 import argparse
@@ -38,6 +40,7 @@ import hashlib
 import os
 import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -275,7 +278,11 @@ def verilator_build(test, out_dir, build_jobs, coverage):
 
 
 def fourstate_build(test, out_dir):
-    """Elaborate once per top and file list, so that a build error is told apart."""
+    """Elaborate once per top and file list, so that a build error is told apart.
+
+    Returns False on a failed elaboration, else the compile cache folder that
+    the runs of this build share, or True when SIM4_CACHE is not set.
+    """
     template = os.environ.get("SIM4_ELAB_CMD")
     if not template:
         say("SIM4_ELAB_CMD is not set (see tools/tools.mk), so the four-state runs cannot build")
@@ -286,7 +293,31 @@ def fourstate_build(test, out_dir):
     code, timed_out = run_command(command, os.path.join(build_dir, "elab.log"), BUILD_TIMEOUT)
     ok = code == 0 and not timed_out
     say(f"elaboration {'ok' if ok else 'FAILED'}: {test.top} {test.filelist} ({build_dir}/elab.log)")
-    return ok
+    if not ok or not os.environ.get("SIM4_CACHE"):
+        return ok
+
+    # Name the cache by the sources and the run command
+    # The simulator checks its own entries against the files it reads, and a
+    # folder of its own for each state of the sources keeps a stale entry
+    # from being used even if that check were to miss a change.
+    try:
+        sources = source_digest()
+    except OSError as error:
+        say(f"compile cache off for {test.top} {test.filelist}: sources not hashed ({error})")
+        return True
+    key = key_of(sources, os.environ.get("SIM4_CMD", ""), os.environ["SIM4_CACHE"])[:16]
+    cache_root = os.path.join(build_dir, "cache")
+    cache_dir = os.path.abspath(os.path.join(cache_root, key))
+
+    # Drop the caches of other sources, each about a gigabyte
+    if os.path.isdir(cache_root):
+        for entry in os.listdir(cache_root):
+            if entry != key:
+                shutil.rmtree(os.path.join(cache_root, entry), ignore_errors=True)
+    reused = os.path.isdir(cache_dir) and bool(os.listdir(cache_dir))
+    os.makedirs(cache_dir, exist_ok=True)
+    say(f"compile cache {'reused' if reused else 'new'}: {test.top} {test.filelist} ({cache_dir})")
+    return cache_dir
 
 
 def check_log(log_path, name):
@@ -333,9 +364,12 @@ def run_one(test, simulator, binary, out_dir, coverage):
             random_start = os.environ.get("SIM4_RANDOM_START", "").format(
                 seed=test.seed, module=test.random_start
             )
+        cache = ""
+        if isinstance(binary, str):
+            cache = os.environ.get("SIM4_CACHE", "").format(folder=binary)
         command = shlex.split(
             template.format(filelist=test.filelist, top=test.top, seed=test.seed,
-                            random_start=random_start)
+                            random_start=random_start, cache=cache)
         ) + plusargs
     log_path = os.path.join(test_dir, f"{simulator}.log")
     started = time.time()
@@ -582,15 +616,34 @@ def main():
             + (f": {detail}" if detail else ""))
         return test, simulator, status, detail, elapsed
 
+    # Pick the first four-state run of each build to fill its compile cache
+    # One of the shortest runs goes first, so that the long runs, which would
+    # otherwise start together with an empty cache, reuse its compile.
+    primers = {}
+    if os.environ.get("SIM4_CACHE"):
+        for test, simulator in runs:
+            if simulator == "fourstate":
+                key = build_key(test)
+                if key not in primers or test.timeout < primers[key].timeout:
+                    primers[key] = test
+
     run_works = []
+    primer_works = {}
     for test, simulator in runs:
         needs = [build_works[build_key(test)] if simulator == "verilator"
                  else elaboration_works[build_key(test)]]
         if test.name in model_works:
             needs.append(model_works[test.name])
-        run_works.append(Work(
+        work = Work(
             lambda test=test, simulator=simulator: task(test, simulator), 1,
-            lambda test=test: (1, test.timeout, crossings_of(test, args.out)), needs))
+            lambda test=test: (1, test.timeout, crossings_of(test, args.out)), needs)
+        if simulator == "fourstate" and primers.get(build_key(test)) is test:
+            primer_works[build_key(test)] = work
+        run_works.append(work)
+    for work, (test, simulator) in zip(run_works, runs):
+        primer = primer_works.get(build_key(test)) if simulator == "fourstate" else None
+        if primer is not None and primer is not work:
+            work.needs.append(primer)
     works += run_works
     schedule(works, args.jobs)
     for work, (test, simulator) in zip(run_works, runs):
