@@ -23,6 +23,10 @@ UNIT_FILELISTS := $(wildcard $(addprefix rtl/,$(addsuffix .f,$(UNITS))))
 LINT_BUILDS := $(patsubst rtl/%.f,%,$(wildcard $(TOP_FILELIST)) $(UNIT_FILELISTS))
 VERILATOR_WAIVERS := rtl/lint/verilator.vlt
 SLANG_WAIVERS := rtl/lint/slang.f
+# Verilator lints on jemalloc where it is installed (Debian's libjemalloc2).
+# On the C library's allocator the builds took 1.7 times the CPU time, with
+# the same messages.
+LINT_MALLOC ?= $(firstword $(wildcard /usr/lib/x86_64-linux-gnu/libjemalloc.so.2 /usr/lib/*/libjemalloc.so.2 /usr/local/lib/libjemalloc.so.2))
 # Simulation models of the RAM macros, read as libraries by lint and elab
 MACRO_MODELS := $(wildcard dv/macros/*.v)
 JOBS ?= $(shell nproc)
@@ -54,8 +58,9 @@ lint-%: rtl/%.f $(VERILATOR_WAIVERS) $(SLANG_WAIVERS)
 		if grep -qsw "$$(basename $$model .v)" $$files; then models="$$models -v $$model"; fi; \
 	done; \
 	echo "lint: $* (top $${top:-found by the tools})"; \
+	$(if $(LINT_MALLOC),,echo "lint: jemalloc not found, so Verilator runs on the C library's allocator and takes longer";) \
 	status=0; \
-	verilator --lint-only -Wall $(VERILATOR_WAIVERS) $$models \
+	$(if $(LINT_MALLOC),LD_PRELOAD=$(LINT_MALLOC) )verilator --lint-only -Wall $(VERILATOR_WAIVERS) $$models \
 		-f $< $${top:+--top-module $$top} \
 		> $(BUILD)/lint/$*.verilator.log 2>&1 \
 		|| { cat $(BUILD)/lint/$*.verilator.log; echo "lint: Verilator found problems in $*"; status=1; }; \
