@@ -23,10 +23,10 @@ UNIT_FILELISTS := $(wildcard $(addprefix rtl/,$(addsuffix .f,$(UNITS))))
 LINT_BUILDS := $(patsubst rtl/%.f,%,$(wildcard $(TOP_FILELIST)) $(UNIT_FILELISTS))
 VERILATOR_WAIVERS := rtl/lint/verilator.vlt
 SLANG_WAIVERS := rtl/lint/slang.f
-# Verilator lints on jemalloc where it is installed (Debian's libjemalloc2).
-# On the C library's allocator the builds took 1.7 times the CPU time, with
-# the same messages.
-LINT_MALLOC ?= $(firstword $(wildcard /usr/lib/x86_64-linux-gnu/libjemalloc.so.2 /usr/lib/*/libjemalloc.so.2 /usr/local/lib/libjemalloc.so.2))
+# Verilator lints and converts on jemalloc where it is installed (Debian's
+# libjemalloc2). On the C library's allocator the lint builds took 1.7 times
+# the CPU time, with the same messages.
+VERILATOR_MALLOC ?= $(firstword $(wildcard /usr/lib/x86_64-linux-gnu/libjemalloc.so.2 /usr/lib/*/libjemalloc.so.2 /usr/local/lib/libjemalloc.so.2))
 # Simulation models of the RAM macros, read as libraries by lint and elab
 MACRO_MODELS := $(wildcard dv/macros/*.v)
 JOBS ?= $(shell nproc)
@@ -58,9 +58,9 @@ lint-%: rtl/%.f $(VERILATOR_WAIVERS) $(SLANG_WAIVERS)
 		if grep -qsw "$$(basename $$model .v)" $$files; then models="$$models -v $$model"; fi; \
 	done; \
 	echo "lint: $* (top $${top:-found by the tools})"; \
-	$(if $(LINT_MALLOC),,echo "lint: jemalloc not found, so Verilator runs on the C library's allocator and takes longer";) \
+	$(if $(VERILATOR_MALLOC),,echo "lint: jemalloc not found, so Verilator runs on the C library's allocator and takes longer";) \
 	status=0; \
-	$(if $(LINT_MALLOC),LD_PRELOAD=$(LINT_MALLOC) )verilator --lint-only -Wall $(VERILATOR_WAIVERS) $$models \
+	$(if $(VERILATOR_MALLOC),LD_PRELOAD=$(VERILATOR_MALLOC) )verilator --lint-only -Wall $(VERILATOR_WAIVERS) $$models \
 		-f $< $${top:+--top-module $$top} \
 		> $(BUILD)/lint/$*.verilator.log 2>&1 \
 		|| { cat $(BUILD)/lint/$*.verilator.log; echo "lint: Verilator found problems in $*"; status=1; }; \
@@ -77,6 +77,7 @@ lint-%: rtl/%.f $(VERILATOR_WAIVERS) $(SLANG_WAIVERS)
 COVERAGE_CONFIG := dv/coverage/coverage.vlt
 COVERAGE_BUILDS := --coverage-build tb_top dv/tb/tb_sim.f --coverage-build tb_merge dv/merge/tb_merge.f
 
+test: export VERILATOR_MALLOC := $(VERILATOR_MALLOC)
 test:
 	$(PYTHON) scripts/run_tests.py --tests dv/tests/tests.txt --known dv/tests/known_issues.txt \
 		--out $(BUILD)/test --jobs $(JOBS) --coverage-config $(COVERAGE_CONFIG) $(COVERAGE_BUILDS)
@@ -96,6 +97,7 @@ accuracy:
 # the merger from the tb_merge runs. A run whose data is missing, or keyed
 # to other sources, runs again first. Both always run, and either failing
 # fails the target. When both targets are asked for, coverage waits for test.
+coverage: export VERILATOR_MALLOC := $(VERILATOR_MALLOC)
 coverage:
 	status=0; \
 	$(PYTHON) scripts/coverage.py --tests dv/tests/tests.txt --known dv/tests/known_issues.txt \

@@ -150,13 +150,13 @@ def parse_known(path):
     return known
 
 
-def run_command(command, log_path, timeout, cwd=None):
+def run_command(command, log_path, timeout, cwd=None, env=None):
     """Run a command in its own process group; return (exit code, timed out)."""
     with open(log_path, "w") as log:
         log.write("# " + " ".join(shlex.quote(word) for word in command) + "\n")
         log.flush()
         process = subprocess.Popen(
-            command, stdout=log, stderr=subprocess.STDOUT, cwd=cwd, start_new_session=True
+            command, stdout=log, stderr=subprocess.STDOUT, cwd=cwd, start_new_session=True, env=env
         )
         try:
             return process.wait(timeout=timeout), False
@@ -224,6 +224,10 @@ def verilator_flags(test, coverage):
               "-MAKEFLAGS", "OPT_GLOBAL=-O1"]
     if coverage_build(test, coverage):
         flags += ["--coverage-line", "--coverage-user", os.path.normpath(coverage["config"])]
+    # Compile each generated file on its own. Verilator otherwise joins them
+    # into one file a build job, and the joins are uneven, so the jobs that
+    # finish early stand idle while the largest one compiles.
+    flags += ["--output-groups", "0"]
     return flags + ["--top-module", test.top, "-f", test.filelist]
 
 
@@ -267,7 +271,13 @@ def verilator_build(test, out_dir, build_jobs, coverage):
     kind = "with coverage counters " if coverage_build(test, coverage) else ""
     say(f"build started: {test.top} {test.filelist} {kind}on {build_jobs} jobs")
     started = time.time()
-    code, timed_out = run_command(command, os.path.join(build_dir, "build.log"), BUILD_TIMEOUT)
+
+    # Convert on the allocator that the Makefile found, which it passes down
+    # to the C++ compiler too; the generated C++ is the same on either
+    env = None
+    if os.environ.get("VERILATOR_MALLOC"):
+        env = dict(os.environ, LD_PRELOAD=os.environ["VERILATOR_MALLOC"])
+    code, timed_out = run_command(command, os.path.join(build_dir, "build.log"), BUILD_TIMEOUT, env=env)
     ok = code == 0 and not timed_out and os.path.exists(binary)
     say(f"build {'ok' if ok else 'FAILED'}: {test.top} {test.filelist} "
         f"({time.time() - started:.0f} s, {build_dir}/build.log)")
@@ -550,9 +560,10 @@ def main():
 
     # Build each Verilator model. The one of the most runs is on the critical
     # path, so it gets the jobs that the others and a quarter kept for the
-    # four-state runs leave, and never fewer than five eighths of them. With
+    # four-state runs leave, and never fewer than three quarters of them. With
     # the merger's build as a fourth one, the rest left it 3 jobs of 8, and
-    # the coverage build of tb_top took 1,760 s in CI instead of 844 s.
+    # the coverage build of tb_top took 1,760 s in CI instead of 844 s. Each
+    # generated file now compiles on its own, so the build keeps more jobs busy.
     builds = {}
     for test, simulator in runs:
         if simulator == "verilator":
@@ -562,7 +573,7 @@ def main():
     build_works = {}
     for key, users in builds.items():
         if key == largest:
-            jobs = max(1, args.jobs - others - args.jobs // 4, args.jobs * 5 // 8)
+            jobs = max(1, args.jobs - others - args.jobs // 4, args.jobs * 3 // 4)
         else:
             jobs = max(1, args.jobs // 8)
         build_works[key] = Work(
