@@ -159,7 +159,9 @@ test when you ask for both.
 
 - `make lint` runs Verilator `-Wall` and slang on the instance, the merger
   and every unit's file list, with the waivers and their reasons in
-  `rtl/lint/` or beside the lines they waive.
+  `rtl/lint/` or beside the lines they waive. Verilator runs on jemalloc
+  where Debian's `libjemalloc2` is installed, which `.ci/run` installs,
+  because it needs about half the processor time there.
 - `make test` runs the top-level, two-instance, merger, four-instance and
   unit tests of `dv/tests/tests.txt` in Verilator and in the four-state
   simulator, on fixed seeds with assertions on. Each instance test generates
@@ -169,7 +171,9 @@ test when you ask for both.
   merger model `dv/model/sfm_model.py` and its independent check
   `dv/model/sfm_check.py`. The longest runs start first. The Verilator
   builds of `tb_top` and `tb_merge` count lines and branches, and each of
-  their runs leaves its coverage data in its run folder.
+  their runs leaves its coverage data in its run folder. The four-state
+  runs of one testbench share the simulator's compile cache, which one of
+  the shortest runs fills first.
 - `make elab` reads the instance and the merger in synthesis lint and
   refuses latches, combinational loops and undriven or multiply driven
   nets.
@@ -202,23 +206,26 @@ test when you ask for both.
   instance is far past 40,000 cells. The merger is laid out whole, from the
   same config and SDC, with `make pnr PNR_UNITS=sfj_merge`.
 
-In a fresh clone on 8 cores, with an empty `HOME`, `.ci/run` passed all
-six targets in 2,535 s, within the 45-minute limit but past the half-hour
-aim: 143 test runs, 37 mutants killed, m027 and m043 waived and m048
-proved equivalent (each with its reason in the table), 23 proofs and 11
-deliberate test bugs. The longest lane was `make test` (2,531 s). In it the
-Verilator build of `tb_top` with coverage counters took 1,760 s beside the
-other lanes, which run at a lower priority, and the longest run after it,
-`counters_saturate` in Verilator, took 769 s. `make formal` took 1,747 s,
-`make lint` 1,386 s and `make mutants` 626 s in their lanes. The same
-machine ran about twice as slowly as the one that measured revision 2
-without the merger in 1,196 s (its build of `tb_top` took 844 s and
-`counters_saturate` 350 s). A second run on a fresh clone, after the runner
-gave the build of `tb_top` 5 of 8 jobs instead of 3, failed only in `make
-test`: the build took 1,593 s, and `counters_saturate` in Verilator reached
-its limit of 1,500 s at 87% of its frames while it ran alone, at about half
-the speed of the first run. Release 1.0 passed the same way in 1,130 s. The test runner stops a Verilator build after an
-hour and a run at the limit of its line in the test list.
+In a fresh clone on 8 cores, with an empty `HOME`, `.ci/run` did not pass
+on the machine that measured this revision. `make lint` passed in 494 s,
+`make mutants` in 326 s (37 mutants killed, m027 and m043 waived and m048
+proved equivalent, each with its reason in the table), `make elab` in 24 s
+and `make formal` in 897 s (23 proofs and 11 deliberate test bugs), each in
+its lane beside the others. In `make test` the Verilator build of `tb_top`
+with coverage counters took 1,208 s, and 142 of the 143 runs passed, but
+`counters_saturate` in Verilator reached its limit of 1,500 s at 55% of its
+frames. That machine ran the test at about 2.3 ms a clock even when it ran
+alone, so the run needs about 1,800 s there, against 769 s on the machine
+that measured 2,535 s for all six targets of the revision before (the
+best complete run so far). `make coverage` was not run to its end. The
+miss and its reason are in the known-issues list. Release 1.0 passed the
+same way in 1,130 s. The test runner stops a Verilator build after an hour
+and a run at the limit of its line in the test list.
+
+`.ci/run` prints the processor time of each target beside its wall time,
+and the cores, memory and load of the machine. In the run above, the
+targets took 331 s (lint), 724 s (mutants), 15 s (elab), 2,513 s (formal)
+and 8,413 s (test) of processor time.
 
 Which tool runs each step, with versions and commands, is in
 [tools/README.rst](tools/README.rst). The project needs Python 3 with NumPy
