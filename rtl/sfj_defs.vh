@@ -22,6 +22,13 @@
 // Window half widths per size index (0: 5x5, 1: 7x7, 2: 9x9)
 `define SFJ_HALF(s) ((s) + 2)
 
+// Window half heights, H[s] at bits 3s+2:3s of a height set, from the half
+// width up to SFJ_HEIGHT_MAX; the reset set is square
+`define SFJ_HEIGHT_W 3
+`define SFJ_HEIGHT_MAX 6
+`define SFJ_HEIGHTS_W 9
+`define SFJ_HEIGHTS_RESET 9'o432
+
 // Lane frame
 `define SFJ_LANES 28
 `define SFJ_LANE_W 48
