@@ -40,6 +40,7 @@ module sfj_top (
   wire [`SFJ_COEFS*`SFJ_COEF_W-1:0]           cfg_coef;
   wire [`SFJ_MHT_TABLE_W-1:0]                 cfg_mht_cos;
   wire [`SFJ_MHT_TABLE_W-1:0]                 cfg_mht_sin;
+  wire [`SFJ_HEIGHTS_W-1:0]                   cfg_height;
 
   // Timing control
   wire [`SFJ_PHASE_W-1:0]  ttc_rx_phase;
@@ -243,6 +244,7 @@ module sfj_top (
       .s_nbad       (sat_nbad),
       .s_center_et  (sat_center_et),
       .s_seed       (sat_seed),
+      .s_cfg_height (cfg_height),
       .m_tok        (lbuf_tok),
       .m_bot_sum    (lbuf_bot_sum),
       .m_top_sum    (lbuf_top_sum),
@@ -308,6 +310,7 @@ module sfj_top (
       .s_cond_tok (cond_tok),
       .s_cond_et  (cond_et),
       .s_cfg_cap  (cfg_cap),
+      .s_cfg_height(cfg_height),
       .s_tok      (cmp_tok),
       .s_slot     (cmp_slot),
       .m_tok      (pu_tok),
@@ -397,6 +400,7 @@ module sfj_top (
       .m_cfg_coef       (cfg_coef),
       .m_cfg_mht_cos    (cfg_mht_cos),
       .m_cfg_mht_sin    (cfg_mht_sin),
+      .m_cfg_height     (cfg_height),
       .m_swap_req       (csr_swap_req),
       .m_resync         (csr_resync),
       .m_lat_clear      (csr_lat_clear),

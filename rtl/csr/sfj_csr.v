@@ -28,6 +28,7 @@ module sfj_csr (
     output wire [     `SFJ_COEFS*`SFJ_COEF_W-1:0] m_cfg_coef,
     output wire [           `SFJ_MHT_TABLE_W-1:0] m_cfg_mht_cos,
     output wire [           `SFJ_MHT_TABLE_W-1:0] m_cfg_mht_sin,
+    output wire [             `SFJ_HEIGHTS_W-1:0] m_cfg_height,
     output wire                                   m_swap_req,
     output wire                                   m_resync,
     output wire                                   m_lat_clear,
@@ -399,5 +400,8 @@ module sfj_csr (
   assign m_resync      = resync_reg;
   assign m_lat_clear   = lat_clear_reg;
   assign m_orbit_len   = orbit_len_reg;
+
+  // Window heights, square until the register is built
+  assign m_cfg_height = `SFJ_HEIGHTS_RESET;
 
 endmodule

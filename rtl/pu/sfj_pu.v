@@ -7,6 +7,7 @@ module sfj_pu (
     input  wire [                     `SFJ_TOK_W-1:0] s_cond_tok,
     input  wire [    `SFJ_GROUP_TOWERS*`SFJ_ET_W-1:0] s_cond_et,
     input  wire [                      `SFJ_ET_W-1:0] s_cfg_cap,
+    input  wire [                 `SFJ_HEIGHTS_W-1:0] s_cfg_height,
     input  wire [                     `SFJ_TOK_W-1:0] s_tok,
     input  wire [`SFJ_SIZES*`SFJ_SLOTS*`SFJ_CS_W-1:0] s_slot,
     output wire [                     `SFJ_TOK_W-1:0] m_tok,
