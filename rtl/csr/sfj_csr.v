@@ -67,7 +67,7 @@ module sfj_csr (
   localparam integer ADDR_W = `SFJ_APB_ADDR_W;
   localparam integer WORD_ADDR_W = ADDR_W - 2;
   localparam integer XNUM_W = `SFJ_XNUM_W;
-  localparam [31:0] ID_VALUE = 32'h53464A02;
+  localparam [31:0] ID_VALUE = 32'h53464A03;
 
   // Word addresses of the control block
   localparam [WORD_ADDR_W-1:0] ADDR_ID = 14'h0000;
@@ -332,7 +332,8 @@ module sfj_csr (
       .m_cfg_mask   (m_cfg_mask),
       .m_cfg_coef   (m_cfg_coef),
       .m_cfg_mht_cos(m_cfg_mht_cos),
-      .m_cfg_mht_sin(m_cfg_mht_sin)
+      .m_cfg_mht_sin(m_cfg_mht_sin),
+      .m_cfg_height (m_cfg_height)
   );
 
   sfj_csr_cnt u_cnt (
@@ -400,8 +401,5 @@ module sfj_csr (
   assign m_resync      = resync_reg;
   assign m_lat_clear   = lat_clear_reg;
   assign m_orbit_len   = orbit_len_reg;
-
-  // Window heights, square until the register is built
-  assign m_cfg_height = `SFJ_HEIGHTS_RESET;
 
 endmodule

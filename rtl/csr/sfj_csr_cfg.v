@@ -22,7 +22,8 @@ module sfj_csr_cfg (
     output wire [             `SFJ_MASK_BITS-1:0] m_cfg_mask,
     output wire [     `SFJ_COEFS*`SFJ_COEF_W-1:0] m_cfg_coef,
     output wire [           `SFJ_MHT_TABLE_W-1:0] m_cfg_mht_cos,
-    output wire [           `SFJ_MHT_TABLE_W-1:0] m_cfg_mht_sin
+    output wire [           `SFJ_MHT_TABLE_W-1:0] m_cfg_mht_sin,
+    output wire [             `SFJ_HEIGHTS_W-1:0] m_cfg_height
 );
 
   localparam integer WORD_ADDR_W = `SFJ_APB_ADDR_W - 2;
@@ -43,6 +44,10 @@ module sfj_csr_cfg (
   localparam integer COEFS = `SFJ_COEFS;
   localparam integer MHT_W = `SFJ_MHT_COEF_W;
   localparam integer MHT_COLS = `SFJ_MHT_TABLE_W / `SFJ_MHT_COEF_W;
+  localparam integer HEIGHT_W = `SFJ_HEIGHT_W;
+  localparam integer HEIGHTS_W = `SFJ_HEIGHTS_W;
+  localparam integer HEIGHT_FIELD_W = 4;
+  localparam [HEIGHT_FIELD_W-1:0] HEIGHT_MAX = `SFJ_HEIGHT_MAX;
 
   // Reset values
   localparam [ET_W-1:0] NOISE_RESET = 10'd0;
@@ -52,12 +57,14 @@ module sfj_csr_cfg (
   localparam [EDGE_W-1:0] EDGE_RESET = 17'h1FFFF;
   localparam [COEF_W-1:0] COEF_RESET = 12'h400;
   localparam [MHT_W-1:0] MHT_RESET = 12'h000;
+  localparam [HEIGHTS_W-1:0] HEIGHT_RESET = `SFJ_HEIGHTS_RESET;
 
   // Word addresses
   localparam [WORD_ADDR_W-1:0] ADDR_NOISE = 14'h0010;
   localparam [WORD_ADDR_W-1:0] ADDR_CAP = 14'h0011;
   localparam [WORD_ADDR_W-1:0] ADDR_SEED = 14'h0012;
   localparam [WORD_ADDR_W-1:0] ADDR_SUM_THR = 14'h0016;
+  localparam [WORD_ADDR_W-1:0] ADDR_WIN_HEIGHT = 14'h0019;
   localparam [WORD_ADDR_W-1:0] ADDR_CNT_THR = 14'h001C;
   localparam [WORD_ADDR_W-7:0] PAGE_EDGE = 8'h01;
   localparam [WORD_ADDR_W-7:0] PAGE_MASK = 8'h02;
@@ -74,6 +81,7 @@ module sfj_csr_cfg (
   reg [COEFS*COEF_W-1:0] coef_reg;
   reg [MHT_COLS*MHT_W-1:0] mht_cos_reg;
   reg [MHT_COLS*MHT_W-1:0] mht_sin_reg;
+  reg [HEIGHTS_W-1:0] height_reg;
 
   // Decode the pages for the hit
   wire [1:0] edge_size = s_word_addr[4:3];
@@ -93,7 +101,7 @@ module sfj_csr_cfg (
   integer index;
   always @* begin
     m_hit = edge_hit | mask_hit | coef_hit | mht_hit | (s_word_addr == ADDR_NOISE) |
-            (s_word_addr == ADDR_CAP);
+            (s_word_addr == ADDR_CAP) | (s_word_addr == ADDR_WIN_HEIGHT);
     for (index = 0; index < SIZES; index = index + 1) begin
       m_hit = m_hit | (s_word_addr == ADDR_SEED + index[WORD_ADDR_W-1:0]) |
               (s_word_addr == ADDR_SUM_THR + index[WORD_ADDR_W-1:0]);
@@ -103,8 +111,28 @@ module sfj_csr_cfg (
     end
   end
 
-  // Refuse shadow writes while a swap is busy
-  assign m_refuse = m_hit & s_write & s_swap_busy;
+  // Merge the WIN_HEIGHT fields under their strobes
+  // Each field is checked as the 4-bit value the write would leave, so a
+  // write of 8 to 15 is refused even though only 3 bits are held.
+  wire [HEIGHTS_W-1:0] height_merged;
+  wire [SIZES-1:0] height_field_legal;
+  genvar height_size;
+  generate
+    for (height_size = 0; height_size < SIZES; height_size = height_size + 1) begin : g_height
+      localparam integer HALF = `SFJ_HALF(height_size);
+      localparam [HEIGHT_FIELD_W-1:0] HEIGHT_MIN = HALF[HEIGHT_FIELD_W-1:0];
+      wire [HEIGHT_FIELD_W-1:0] held = {1'b0, height_reg[HEIGHT_W*height_size+:HEIGHT_W]};
+      wire [HEIGHT_FIELD_W-1:0] written = s_wdata[HEIGHT_FIELD_W*height_size+:HEIGHT_FIELD_W];
+      wire [HEIGHT_FIELD_W-1:0] strobed = s_wmask[HEIGHT_FIELD_W*height_size+:HEIGHT_FIELD_W];
+      wire [HEIGHT_FIELD_W-1:0] field = (held & ~strobed) | (written & strobed);
+      assign height_merged[HEIGHT_W*height_size+:HEIGHT_W] = field[HEIGHT_W-1:0];
+      assign height_field_legal[height_size] = (field >= HEIGHT_MIN) & (field <= HEIGHT_MAX);
+    end
+  endgenerate
+
+  // Refuse shadow writes while a swap is busy, and illegal heights
+  wire height_illegal = (s_word_addr == ADDR_WIN_HEIGHT) & ~(&height_field_legal);
+  assign m_refuse = m_hit & s_write & (s_swap_busy | height_illegal);
 
   // Decode the access address, one select per register word
   wire edge_page = (s_word_addr[WORD_ADDR_W-1:6] == PAGE_EDGE) & ~s_word_addr[5];
@@ -135,11 +163,13 @@ module sfj_csr_cfg (
   reg [COEFS-1:0] coef_sel_next;
   reg [MHT_COLS-1:0] mht_cos_sel_next;
   reg [MHT_COLS-1:0] mht_sin_sel_next;
+  reg height_sel_next;
   integer size;
   integer number;
   always @* begin
     noise_sel_next = s_word_addr == ADDR_NOISE;
-    cap_sel_next   = s_word_addr == ADDR_CAP;
+    cap_sel_next = s_word_addr == ADDR_CAP;
+    height_sel_next = s_word_addr == ADDR_WIN_HEIGHT;
     for (index = 0; index < SIZES; index = index + 1) begin
       seed_sel_next[index]    = s_word_addr == ADDR_SEED + index[WORD_ADDR_W-1:0];
       sum_thr_sel_next[index] = s_word_addr == ADDR_SUM_THR + index[WORD_ADDR_W-1:0];
@@ -179,6 +209,7 @@ module sfj_csr_cfg (
   reg [COEFS-1:0] coef_sel_reg;
   reg [MHT_COLS-1:0] mht_cos_sel_reg;
   reg [MHT_COLS-1:0] mht_sin_sel_reg;
+  reg height_sel_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
       noise_sel_reg   <= 1'b0;
@@ -191,6 +222,7 @@ module sfj_csr_cfg (
       coef_sel_reg    <= {COEFS{1'b0}};
       mht_cos_sel_reg <= {MHT_COLS{1'b0}};
       mht_sin_sel_reg <= {MHT_COLS{1'b0}};
+      height_sel_reg  <= 1'b0;
     end else begin
       noise_sel_reg   <= noise_sel_next;
       cap_sel_reg     <= cap_sel_next;
@@ -202,6 +234,7 @@ module sfj_csr_cfg (
       coef_sel_reg    <= coef_sel_next;
       mht_cos_sel_reg <= mht_cos_sel_next;
       mht_sin_sel_reg <= mht_sin_sel_next;
+      height_sel_reg  <= height_sel_next;
     end
   end
 
@@ -248,6 +281,11 @@ module sfj_csr_cfg (
                 ({32{coef_sel_next[index]}} & {{(32 - COEF_W) {1'b0}}, coef_reg[COEF_W*index+:COEF_W]});
     end
     m_rdata = m_rdata | ({32{mht_hit}} & {{(32 - MHT_W) {1'b0}}, mht_word});
+    for (index = 0; index < SIZES; index = index + 1) begin
+      m_rdata[HEIGHT_FIELD_W*index+:HEIGHT_W] = m_rdata[HEIGHT_FIELD_W*index+:HEIGHT_W] |
+                                                 ({HEIGHT_W{height_sel_next}} &
+                                                  height_reg[HEIGHT_W*index+:HEIGHT_W]);
+    end
   end
 
   // Write the addressed register, bytes under their strobes
@@ -263,12 +301,16 @@ module sfj_csr_cfg (
       coef_reg    <= {COEFS{COEF_RESET}};
       mht_cos_reg <= {MHT_COLS{MHT_RESET}};
       mht_sin_reg <= {MHT_COLS{MHT_RESET}};
+      height_reg  <= HEIGHT_RESET;
     end else if (s_write_apply) begin
       if (noise_sel_reg) begin
         noise_reg <= (noise_reg & ~s_wmask[ET_W-1:0]) | (s_wdata[ET_W-1:0] & s_wmask[ET_W-1:0]);
       end
       if (cap_sel_reg) begin
         cap_reg <= (cap_reg & ~s_wmask[ET_W-1:0]) | (s_wdata[ET_W-1:0] & s_wmask[ET_W-1:0]);
+      end
+      if (height_sel_reg) begin
+        height_reg <= height_merged;
       end
       for (index = 0; index < SIZES; index = index + 1) begin
         if (seed_sel_reg[index]) begin
@@ -332,5 +374,6 @@ module sfj_csr_cfg (
   assign m_cfg_coef    = coef_reg;
   assign m_cfg_mht_cos = mht_cos_reg;
   assign m_cfg_mht_sin = mht_sin_reg;
+  assign m_cfg_height  = height_reg;
 
 endmodule
