@@ -4,7 +4,7 @@
 
 /* Control and status */
 #define SFJ_ID_OFFSET                   0x0000u
-#define SFJ_ID_RESET                    0x53464A02u
+#define SFJ_ID_RESET                    0x53464A03u
 
 #define SFJ_CTRL_OFFSET                 0x0004u
 #define SFJ_CTRL_RESET                  0x00000000u
@@ -86,6 +86,20 @@
 #define SFJ_SUM_THR_RESET               0x00000000u
 #define SFJ_SUM_THR_THR_SHIFT           0u
 #define SFJ_SUM_THR_THR_MASK            0x00003FFFu
+
+/* Half height H[s] of size s, from the half width 2 + s up to 6 */
+#define SFJ_WIN_HEIGHT_OFFSET           0x0064u
+#define SFJ_WIN_HEIGHT_RESET            0x00000432u
+#define SFJ_WIN_HEIGHT_H0_SHIFT         0u
+#define SFJ_WIN_HEIGHT_H0_MASK          0x0000000Fu
+#define SFJ_WIN_HEIGHT_H1_SHIFT         4u
+#define SFJ_WIN_HEIGHT_H1_MASK          0x000000F0u
+#define SFJ_WIN_HEIGHT_H2_SHIFT         8u
+#define SFJ_WIN_HEIGHT_H2_MASK          0x00000F00u
+#define SFJ_WIN_HEIGHT_H_SHIFT(s)       (4u * (s))
+#define SFJ_WIN_HEIGHT_H_MASK(s)        (0x0000000Fu << (4u * (s)))
+#define SFJ_WIN_HEIGHT_H_MIN(s)         (2u + (s))
+#define SFJ_WIN_HEIGHT_H_MAX            6u
 
 #define SFJ_CNT_THR_OFFSET(s, k)        (0x0070u + 16u * (s) + 4u * (k))
 #define SFJ_CNT_THR_RESET               0x00000000u
