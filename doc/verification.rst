@@ -652,6 +652,8 @@ Point                                             Reached when                  
 ``sfj_tx_cov`` ``c_swap_badcrc``                  A crossing that swaps in the new configuration has a bad CRC                                                                             ``swap_badcrc``
 ``sfj_ttc_cov`` ``c_swap_req_disabled``           ``SWAP_REQ`` acts while ``swap_enable`` is low                                                                                           ``eta_edge``
 ``sfj_ttc_cov`` ``c_swap_held``                   An orbit marker arrives with a swap pending and ``swap_enable`` low                                                                      ``swap_enable``
+``sfj_csr_cov`` ``c_height_illegal_refused``      A ``WIN_HEIGHT`` write with a field out of range ends with PSLVERR while the swap is idle                                                ``tall_writes``
+``sfj_csr_cov`` ``c_height_busy_refused``         A ``WIN_HEIGHT`` write ends with PSLVERR because ``STATUS.SWAP_BUSY`` is high                                                            ``tall_writes``
 ``sfj_mht_cov`` ``c_all_columns``                 Every core column holds a counted jet of the size in one crossing                                                                        ``mht_swap``
 ``sfj_mht_cov`` ``c_coef_min``                    A non-zero column sum is multiplied by a table entry of -2.0 (``0x800``)                                                                 ``mht_random``, ``mht_colsum``
 ``sfj_mht_cov`` ``c_coef_max``                    The same with an entry of 2047/1024 (``0x7FF``)                                                                                          ``mht_random``, ``mht_colsum``

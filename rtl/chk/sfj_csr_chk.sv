@@ -26,6 +26,8 @@ module sfj_csr_chk #(
     input logic                        m_swap_req,
     input logic                        m_resync,
     input logic                        m_lat_clear,
+    input logic                        s_swap_busy,
+    input logic [  `SFJ_HEIGHTS_W-1:0] m_cfg_height,
     input logic                        cnt_clear,
     input logic [COUNTERS*COUNT_W-1:0] counts,
     input logic                        s_flags_valid,
@@ -219,6 +221,76 @@ module sfj_csr_chk #(
   a_apb_while_not_capturing :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) ram_apb_read || ram_apb_write |-> !capturing);
 
+  // WIN_HEIGHT
+  // The write is judged from the bus in its decision clock, where APB still
+  // holds the data and strobes, merged with the set that the block drives.
+  localparam logic [`SFJ_APB_ADDR_W-1:2] ADDR_WIN_HEIGHT = 14'h0019;
+  localparam int HEIGHT_W = `SFJ_HEIGHT_W;
+  localparam int FIELD_W = 4;
+
+  function automatic logic height_legal(input logic [`SFJ_SIZES*FIELD_W-1:0] word);
+    height_legal = 1'b1;
+    for (int size = 0; size < `SFJ_SIZES; size++) begin
+      if (int'(word[FIELD_W*size+:FIELD_W]) < `SFJ_HALF(size) ||
+          int'(word[FIELD_W*size+:FIELD_W]) > `SFJ_HEIGHT_MAX) begin
+        height_legal = 1'b0;
+      end
+    end
+  endfunction
+
+  logic [`SFJ_SIZES*FIELD_W-1:0] height_word;
+  logic [`SFJ_SIZES*FIELD_W-1:0] height_after;
+  always_comb begin
+    for (int size = 0; size < `SFJ_SIZES; size++) begin
+      height_word[FIELD_W*size+:FIELD_W] = {1'b0, m_cfg_height[HEIGHT_W*size+:HEIGHT_W]};
+    end
+    for (int bit_index = 0; bit_index < `SFJ_SIZES * FIELD_W; bit_index++) begin
+      height_after[bit_index] = s_apb_pstrb[bit_index/8] ? s_apb_pwdata[bit_index] : height_word[bit_index];
+    end
+  end
+
+  logic decision;
+  always_ff @(posedge clk) begin
+    if (!rst_n) decision <= 1'b0;
+    else decision <= setup;
+  end
+
+  wire height_access = decision && s_apb_psel && s_apb_penable && s_apb_paddr == ADDR_WIN_HEIGHT;
+  wire height_write = height_access && s_apb_pwrite;
+  wire height_read = height_access && !s_apb_pwrite;
+
+  a_height_legal :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) height_legal(height_word));
+
+  a_height_illegal_refused :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+                   height_write && !height_legal(height_after) |=> s_apb_pready && s_apb_pslverr);
+
+  a_height_illegal_unchanged :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+                   height_write && !height_legal(height_after) |=> $stable(m_cfg_height) [* 2]);
+
+  a_height_busy_refused :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+                   height_write && s_swap_busy |=> s_apb_pready && s_apb_pslverr ##0
+                   $stable(m_cfg_height) [* 2]);
+
+  // Accepted writes leave the merged set, reads return the held one
+  logic [`SFJ_SIZES*FIELD_W-1:0] height_expected;
+  always_ff @(posedge clk) begin
+    if (height_write) height_expected <= height_after;
+  end
+
+  a_height_written :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+                   height_write && !s_swap_busy && height_legal(height_after) |=>
+                   s_apb_pready && !s_apb_pslverr ##1 height_word == height_expected);
+
+  a_height_read :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+                   height_read |=> s_apb_pready && !s_apb_pslverr &&
+                   s_apb_prdata == {20'd0, $past(height_word)});
+
   a_one_memory_user :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) $onehot0(
       {ram_capture, ram_play, ram_apb_read, ram_apb_write}
@@ -248,6 +320,8 @@ bind sfj_csr sfj_csr_chk u_sfj_csr_chk (
     .m_swap_req    (m_swap_req),
     .m_resync      (m_resync),
     .m_lat_clear   (m_lat_clear),
+    .s_swap_busy   (s_swap_busy),
+    .m_cfg_height  (m_cfg_height),
     .cnt_clear     (u_cnt.clear_reg),
     .counts        (u_cnt.count_reg),
     .s_flags_valid (s_flags_valid),
