@@ -48,9 +48,10 @@ def jets(beats):
 def exact_et(raw, config, s, row, col):
     """Calibrated, pileup-subtracted ET in 0.25 GeV steps with real row means."""
     h = sfj_model.HALF[s]
+    H = config.height[s]
     et = (raw & 0x3FF).astype(np.float64)
     et[config.mask | ((raw & 0x3FF) < config.noise)] = 0.0
-    top, bottom = max(row - h, 0), min(row + h, sfj_model.ROWS - 1)
+    top, bottom = max(row - H, 0), min(row + H, sfj_model.ROWS - 1)
     window = et[top : bottom + 1, col - h : col + h + 1].sum()
 
     below = et < config.pu_cap

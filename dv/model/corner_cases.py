@@ -73,23 +73,23 @@ def conditioned(raw, config):
     return et, saturated, bad
 
 
-def window_sums(values, h):
-    """Sums over every window of half width h, clipped at the rows and columns."""
-    padded = np.zeros((ROWS + 2 * h, LANES + 2 * h), np.int64)
-    padded[h : h + ROWS, h : h + LANES] = values
-    area = np.zeros((ROWS + 2 * h + 1, LANES + 2 * h + 1), np.int64)
+def window_sums(values, h, H):
+    """Sums over every window of half width h and half height H, clipped at the rows and columns."""
+    padded = np.zeros((ROWS + 2 * H, LANES + 2 * h), np.int64)
+    padded[H : H + ROWS, h : h + LANES] = values
+    area = np.zeros((ROWS + 2 * H + 1, LANES + 2 * h + 1), np.int64)
     area[1:, 1:] = padded.cumsum(axis=0).cumsum(axis=1)
-    size = 2 * h + 1
-    return (area[size:, size:] - area[:-size, size:] - area[size:, :-size] + area[:-size, :-size])
+    tall, wide = 2 * H + 1, 2 * h + 1
+    return (area[tall:, wide:] - area[:-tall, wide:] - area[tall:, :-wide] + area[:-tall, :-wide])
 
 
-def pileup_of(et, config, row, h):
+def pileup_of(et, config, row, h, H):
     below = et < config.pu_cap
     occupancy = below.sum(axis=1)
     total = np.where(below, et, 0).sum(axis=1)
     density = (total * RECIPROCAL[occupancy]) >> 12
     prefix = np.concatenate([[0], density.cumsum()])
-    return (2 * h + 1) * (prefix[min(row + h, ROWS - 1) + 1] - prefix[max(row - h, 0)])
+    return (2 * h + 1) * (prefix[min(row + H, ROWS - 1) + 1] - prefix[max(row - H, 0)])
 
 
 def calibrate(et_sub, coef):
@@ -131,13 +131,14 @@ class Finder:
 
     def size(self, s, position, crossing, config, et, saturated, bad, errors):
         h = HALF[s]
+        H = config.height[s]
         where = f"crossing {crossing.xnum} (issued in clock {crossing.start})"
         rows = self.model.results[position][s]
         if not len(rows):
             return
-        sums = window_sums(et, h)
-        sat_windows = window_sums(saturated.astype(np.int64), h)
-        bad_windows = window_sums(bad.astype(np.int64), h)
+        sums = window_sums(et, h, H)
+        sat_windows = window_sums(saturated.astype(np.int64), h, H)
+        bad_windows = window_sums(bad.astype(np.int64), h, H)
         seed = et >= config.seed[s]
         key = sums * 1024 + et
         jets = [dict(zip(("row", "x", "w", "et", "sat", "suspect", "et_sub", "coef"), map(int, r))) for r in rows]
@@ -225,11 +226,11 @@ class Finder:
                 if not earlier and seed[rr, cc] and key[rr, cc] == key[row, x]:
                     self.add(s, "plateau across row groups", f"{at}, neighbour ({rr},{cc})")
                 larger = key[rr, cc] >= key[row, x] if earlier else key[rr, cc] > key[row, x]
-                if (row < h or row > ROWS - 1 - h) and not seed[rr, cc] and larger:
+                if (row < H or row > ROWS - 1 - H) and not seed[rr, cc] and larger:
                     self.add(s, "seed-gated neighbour across row groups", f"{at}, neighbour ({rr},{cc})")
 
             # Pileup clamp
-            pileup = pileup_of(et, config, row, h)
+            pileup = pileup_of(et, config, row, h, H)
             if pileup > (jet["w"] << 14):
                 self.add(s, "pileup above the window sum", f"{at}, W {jet['w']}")
                 if jet["et_sub"] != 0:
@@ -273,7 +274,7 @@ class Finder:
             # Saturated towers of the window in the halo alone
             if jet["sat"] and quotient <= JET_ET_MAX and sat_windows[row, x]:
                 columns = range(x - h, x + h + 1)
-                rows_in = slice(max(row - h, 0), min(row + h, ROWS - 1) + 1)
+                rows_in = slice(max(row - H, 0), min(row + H, ROWS - 1) + 1)
                 core = [c for c in columns if c in CORE and saturated[rows_in, c].any()]
                 if not core:
                     self.add(s, "saturated halo tower flags a core jet", at)

@@ -49,7 +49,7 @@ WRAP_DELAY = range(0, 3)
 RECIPROCAL = np.array([0] + [((1 << 27) // n + 1) // 2 for n in range(1, LANES + 1)], np.int64)
 
 # Registers
-ID_VALUE = 0x53464A02
+ID_VALUE = 0x53464A03
 ORBIT_LEN_RESET = 3564
 LATENCY_RESET = 0x0000FF00
 SPY_CTRL_MASK = 0x0FFF0073
@@ -58,6 +58,12 @@ STATUS_LOCKED, STATUS_RESYNCING, STATUS_PENDING, STATUS_BUSY = 0, 1, 2, 3
 MHT_COS_FIRST = 0x0300
 MHT_SIN_FIRST = 0x0340
 MHT_ENTRY_MASK = 0xFFF
+
+# Window half heights, one 4-bit field a size
+WIN_HEIGHT = 0x0064
+HEIGHT_RESET = 0x00000432
+HEIGHT_MAX = 6
+HEIGHT_MASK = 0xFFF
 
 # Missing HT in beats 8 (x and the saturated flag) and 9 (y)
 MHT_BITS = 33
@@ -84,6 +90,7 @@ def shadow_layout():
         layout[MHT_SIN_FIRST + 4 * c] = (MHT_ENTRY_MASK, 0)
     for i in range(240):
         layout[0x400 + 4 * i] = (0xFFF, 0x400)
+    layout[WIN_HEIGHT] = (HEIGHT_MASK, HEIGHT_RESET)
     return layout
 
 
@@ -115,6 +122,15 @@ def classify(addr):
 
 def strobe_mask(strb):
     return sum(0xFF << (8 * b) for b in range(4) if strb >> b & 1)
+
+
+def height_fields(value):
+    """H[s] of every size from a WIN_HEIGHT value."""
+    return [(value >> (4 * s)) & 0xF for s in range(SIZES)]
+
+
+def height_legal(value):
+    return all(HALF[s] <= H <= HEIGHT_MAX for s, H in enumerate(height_fields(value)))
 
 
 class Ambiguous(Exception):
@@ -538,6 +554,7 @@ class Config:
         self.mht_sin_codes = [r[MHT_SIN_FIRST + 4 * c] for c in range(CORE_COLS)]
         self.mht_cos = signed_entries(self.mht_cos_codes)
         self.mht_sin = signed_entries(self.mht_sin_codes)
+        self.height = height_fields(r[WIN_HEIGHT])
 
 
 def signed_entries(codes):
@@ -579,6 +596,17 @@ def words_to_bytes(words, width):
     """Bytes of each row of words, width bytes a word, least significant first."""
     raw = np.ascontiguousarray(words.astype("<u8")).view(np.uint8).reshape(words.shape[0], -1, 8)
     return np.ascontiguousarray(raw[:, :, :width]).reshape(words.shape[0], -1)
+
+
+class Windows:
+    """Window results of one size over a chunk of crossings, kept for the independent checks."""
+
+    __slots__ = ("chunk", "sums", "et", "central", "seed", "height", "has_sat", "has_bad", "saturated", "bad",
+                 "pileup_rows")
+
+    def __init__(self, *values):
+        for name, value in zip(self.__slots__, values):
+            setattr(self, name, value)
 
 
 class Crossing:
@@ -1001,8 +1029,13 @@ class Model:
                 self._respond(done, None, 1)
             else:
                 mask = SHADOW[addr][0]
-                self.shadow[addr] = ((self.shadow[addr] & ~bytes_mask) | (data & bytes_mask)) & mask
-                self._respond(done, None, 0)
+                value = ((self.shadow[addr] & ~bytes_mask) | (data & bytes_mask)) & mask
+                # Check the heights on the merged value, and keep the old one on a field out of range
+                if addr == WIN_HEIGHT and not height_legal(value):
+                    self._respond(done, None, 1)
+                else:
+                    self.shadow[addr] = value
+                    self._respond(done, None, 0)
         elif self.spy.busy_at(decision, decision, "SPY_CTRL or SPY_PLAY write"):
             self._respond(done, None, 1)
         elif addr == SPY_CTRL:
@@ -1111,6 +1144,7 @@ class Model:
         self.out = np.zeros((count, 12, 4), np.uint64)
         self.results = [None] * count
         self.colsums = np.zeros((count, SIZES, CORE_COLS), np.int64)
+        self.densities = np.zeros((count, ROWS), np.int64)
         self.windows = {}
 
         configs = np.array([c.config for c in live], np.int64)
@@ -1167,6 +1201,7 @@ class Model:
         density = (below_sum * RECIPROCAL[occupancy]) >> 12
         prefix = np.zeros((n, ROWS + 1), np.int64)
         prefix[:, 1:] = density.cumsum(axis=1)
+        self.densities[chunk] = density
 
         error_columns = self.missing[chunk] | self.mismatch[chunk] | self.badcrc[chunk]
         error_prefix = np.zeros((n, LANES + 1), np.int64)
@@ -1174,8 +1209,9 @@ class Model:
 
         for s in range(SIZES):
             h = HALF[s]
-            top = np.maximum(rows - h, 0)
-            bottom = np.minimum(rows + h, ROWS - 1) + 1
+            H = config.height[s]
+            top = np.maximum(rows - H, 0)
+            bottom = np.minimum(rows + H, ROWS - 1) + 1
             left = slice(WINDOW_FIRST - h, WINDOW_FIRST + WINDOW_COLS - h)
             right = slice(WINDOW_FIRST + h + 1, WINDOW_FIRST + WINDOW_COLS + h + 1)
 
@@ -1188,7 +1224,10 @@ class Model:
             sums = window(area_et)
             has_sat = window(area_sat) > 0
             has_bad = window(area_bad) > 0
-            self.windows.setdefault(s, {})[tuple(chunk[[0, -1]])] = (chunk, sums, et, central, config.seed[s])
+            # Pileup of every row of the crossing, P(b) - P(t) with P(-1) = 0 at prefix index 0
+            pileup_rows = (2 * h + 1) * (prefix[:, bottom] - prefix[:, top])
+            self.windows.setdefault(s, {})[tuple(chunk[[0, -1]])] = Windows(
+                chunk, sums, et, central, config.seed[s], H, has_sat, has_bad, saturated, bad, pileup_rows)
 
             # Local maxima on the key {W, central ET}
             key = (sums << 10) | central
@@ -1202,7 +1241,7 @@ class Model:
             w = sums[ci, row, wc]
 
             # Pileup subtraction
-            pileup = (2 * h + 1) * (prefix[ci, np.minimum(row + h, ROWS - 1) + 1] - prefix[ci, np.maximum(row - h, 0)])
+            pileup = pileup_rows[ci, row]
             et_sub = np.maximum(0, (w << 14) - pileup)
 
             # Calibration with one round-half-even
@@ -1348,19 +1387,55 @@ class Model:
     def check_windows(self):
         from scipy import ndimage
 
+        columns = slice(WINDOW_FIRST, WINDOW_FIRST + WINDOW_COLS)
+        for s, parts in self.windows.items():
+            h = HALF[s]
+            for part in parts.values():
+                size = (1, 2 * part.height + 1, 2 * h + 1)
+                area = size[1] * size[2]
+
+                def filtered(values):
+                    mean = ndimage.uniform_filter(values.astype(np.float64), size=size, mode="constant", cval=0.0)
+                    return np.rint(mean * area).astype(np.int64)[:, :, columns]
+
+                for name, reference, value in (("window sums", filtered(part.et), part.sums),
+                                               ("has-saturated", filtered(part.saturated) > 0, part.has_sat),
+                                               ("has-bad", filtered(part.bad) > 0, part.has_bad)):
+                    if not np.array_equal(reference, value):
+                        bad = np.argwhere(reference != value)[0]
+                        raise AssertionError(f"{name}: summed-area table and uniform filter disagree at size {s}, "
+                                             f"H {part.height}, crossing {part.chunk[bad[0]]}, row {bad[1]}, "
+                                             f"column {bad[2] + WINDOW_FIRST}")
+                name = f"W, has-saturated and has-bad against the uniform filter, size {s} at H {part.height} (crossing)"
+                self.checks[name] = self.checks.get(name, 0) + len(part.chunk)
+
+    def check_pileup(self):
+        """Row densities and the pileup of every row against shifted row sums."""
         checked = 0
         for s, parts in self.windows.items():
             h = HALF[s]
-            for chunk, sums, et, central, seed in parts.values():
-                size = 2 * h + 1
-                mean = ndimage.uniform_filter(et.astype(np.float64), size=(1, size, size), mode="constant", cval=0.0)
-                reference = np.rint(mean * size * size).astype(np.int64)[:, :, WINDOW_FIRST : WINDOW_FIRST + WINDOW_COLS]
-                if not np.array_equal(reference, sums):
-                    bad = np.argwhere(reference != sums)[0]
-                    raise AssertionError(f"window sums: summed-area table and uniform filter disagree at size {s}, "
-                                         f"crossing {chunk[bad[0]]}, row {bad[1]}, column {bad[2] + WINDOW_FIRST}")
-                checked += len(chunk)
-        self.checks["window sums against the uniform filter (crossing and size)"] = checked
+            for part in parts.values():
+                # Density with R(n) written as floor((2^27 + n) / 2n)
+                config = self.configs[self.live[part.chunk[0]].config]
+                below = part.et < config.pu_cap
+                occupancy = below.sum(axis=2)
+                reciprocal = ((1 << 27) + occupancy) // (2 * np.maximum(occupancy, 1))
+                density = np.where(occupancy > 0, (np.where(below, part.et, 0).sum(axis=2) * reciprocal) >> 12, 0)
+                if not np.array_equal(density, self.densities[part.chunk]):
+                    bad = np.argwhere(density != self.densities[part.chunk])[0]
+                    raise AssertionError(f"pileup: row density differs at crossing {part.chunk[bad[0]]}, row {bad[1]}")
+
+                # Sum the rows c-H to c+H, clipped by the zero padding
+                H = part.height
+                padded = np.zeros((len(part.chunk), ROWS + 2 * H), np.int64)
+                padded[:, H : H + ROWS] = density
+                expected = sum(padded[:, shift : shift + ROWS] for shift in range(2 * H + 1)) * (2 * h + 1)
+                if not np.array_equal(expected, part.pileup_rows):
+                    bad = np.argwhere(expected != part.pileup_rows)[0]
+                    raise AssertionError(f"pileup: size {s}, H {H}, crossing {part.chunk[bad[0]]}, row {bad[1]}: "
+                                         f"{part.pileup_rows[tuple(bad)]} against {expected[tuple(bad)]}")
+                checked += len(part.chunk)
+        self.checks["row densities and pileup against shifted row sums (crossing and size)"] = checked
 
     def check_maxima(self, sample_size=256):
         from scipy import ndimage
@@ -1373,14 +1448,15 @@ class Model:
         checked = 0
         for s, parts in self.windows.items():
             h = HALF[s]
-            size = 2 * h + 1
-            for chunk, sums, et, central, seed in parts.values():
-                for local, global_index in enumerate(chunk):
+            for part in parts.values():
+                size = (2 * part.height + 1, 2 * h + 1)
+                for local, global_index in enumerate(part.chunk):
                     if global_index not in sample:
                         continue
-                    mean = ndimage.uniform_filter(et[local].astype(np.float64), size=size, mode="constant", cval=0.0)
-                    window_sums = np.rint(mean * size * size).astype(np.int64).tolist()
-                    expected = brute_force_maxima(window_sums, et[local].tolist(), seed)
+                    mean = ndimage.uniform_filter(part.et[local].astype(np.float64), size=size, mode="constant",
+                                                  cval=0.0)
+                    window_sums = np.rint(mean * size[0] * size[1]).astype(np.int64).tolist()
+                    expected = brute_force_maxima(window_sums, part.et[local].tolist(), part.seed)
                     rows = self.results[global_index][s]
                     found = sorted((int(r), int(x)) for r, x in rows[:, :2])
                     if found != expected:
@@ -1529,8 +1605,10 @@ def main():
         print(f"model: ERROR: {error}", flush=True)
         return 2
 
-    print("model: checking window sums against the uniform filter", flush=True)
+    print("model: checking W, has-saturated and has-bad against the uniform filter", flush=True)
     model.check_windows()
+    print("model: checking row densities and pileup against shifted row sums", flush=True)
+    model.check_pileup()
     print("model: checking local maxima and lists by brute force", flush=True)
     model.check_maxima()
     print("model: checking missing HT against per-jet products", flush=True)
