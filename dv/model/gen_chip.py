@@ -21,6 +21,9 @@ Scenarios and their named seeds:
   chip_mht           35  missing-HT tables of the 32 global core columns, each
                          instance loaded with its own 16, and SUM_THR swapped in
                          at the lock, the crossings of chip_clean (K, default 24)
+  chip_tall          36  window heights 5, 6, 5 swapped in at the lock and
+                         6, 4, 6 at the next marker, the crossings of chip_clean
+                         and random ones in both orbits (K, default 40)
 """
 
 import argparse
@@ -35,6 +38,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import check_chip  # noqa: E402
 import gen_scenario  # noqa: E402
 import sfj_events  # noqa: E402
+import sfj_model  # noqa: E402
 from gen_scenario import (COEF, CTRL, ET_EDGE, LATENCY, MHT_COS, MHT_SIN, NOISE_THR, ORBIT_LEN, PU_CAP,  # noqa: E402
                           SEED_THR, STATUS, SUM_THR, SWAP_REQ)
 from sfj_events import LANES, ROWS  # noqa: E402
@@ -43,7 +47,9 @@ GLOBAL_COLS = check_chip.GLOBAL_COLS
 INSTANCE_FIRST = check_chip.INSTANCE_FIRST
 SHARED_LANES = (range(22, 28), range(0, 6))
 ID = 0x0000
-SEEDS = {"chip_clean": 31, "chip_halo_missing": 32, "chip_halo_badcrc": 33, "chip_swap": 34, "chip_mht": 35}
+SEEDS = {"chip_clean": 31, "chip_halo_missing": 32, "chip_halo_badcrc": 33, "chip_swap": 34, "chip_mht": 35,
+         "chip_tall": 36}
+WIN_HEIGHT = sfj_model.WIN_HEIGHT
 CORE_COLS = 16
 CLEAN_LIMIT = 12
 ERROR_LIMIT = 9
@@ -54,7 +60,8 @@ def reset_config():
     return {"noise": 0, "pu_cap": 0, "seed": np.full(3, 10, np.int64),
             "edges": np.full((3, 7), 0x1FFFF, np.int64), "coef": np.full(240, 0x400, np.int64),
             "mask": np.zeros((ROWS, GLOBAL_COLS), bool), "sum_thr": np.zeros(3, np.int64),
-            "mht_cos": np.zeros(2 * CORE_COLS, np.int64), "mht_sin": np.zeros(2 * CORE_COLS, np.int64)}
+            "mht_cos": np.zeros(2 * CORE_COLS, np.int64), "mht_sin": np.zeros(2 * CORE_COLS, np.int64),
+            "height": np.array(sfj_model.height_fields(sfj_model.HEIGHT_RESET), np.int64)}
 
 
 class Chip:
@@ -103,6 +110,10 @@ class Chip:
             self.shadow["coef"][(addr - 0x400) // 4] = data
         elif 0x58 <= addr < 0x64:
             self.shadow["sum_thr"][(addr - 0x58) // 4] = data
+        elif addr == WIN_HEIGHT:
+            # A write with a field out of range is refused and leaves the heights as they were
+            if sfj_model.height_legal(data & sfj_model.HEIGHT_MASK):
+                self.shadow["height"] = np.array(sfj_model.height_fields(data), np.int64)
         elif addr not in (CTRL, ORBIT_LEN):
             raise ValueError(f"{self.name}: the check does not follow register {addr:04x}")
         return self.timing.write(clock, addr, data)
@@ -190,6 +201,7 @@ class Chip:
             sum_thr=np.array([c["sum_thr"] for c in self.active]),
             mht_cos=np.array([c["mht_cos"] for c in self.active]),
             mht_sin=np.array([c["mht_sin"] for c in self.active]),
+            height=np.array([c["height"] for c in self.active]),
             **lane_flags)
 
 
@@ -466,12 +478,52 @@ def scenario_chip_mht(name, seed, crossings):
     return chip
 
 
+def scenario_chip_tall(name, seed, crossings):
+    cases = directed_clean()
+    count = crossings or 40
+    orbit = len(cases) + count // 2
+    lock = 2
+    chip = Chip(name, seed, lock + 2 * orbit + 2)
+    common_reads(chip, lock)
+    clock = chip.write(chip.timing.free(chip.clock(0, 0)), ORBIT_LEN, orbit)
+    clock = chip.write(chip.timing.free(clock), WIN_HEIGHT, 0x565)
+    request = chip.write(chip.timing.free(clock), CTRL, SWAP_REQ)
+    if request + 2 > chip.clock(lock):
+        raise ValueError(f"{name}: the heights do not fit before slot {lock}")
+    chip.timing.swen(lock, 1)
+    chip.lock(lock, orbit)
+    chip.swap(lock)
+    chip.note(lock, "lock, heights 5, 6, 5 swapped in")
+
+    # Next height set, written after the swap busy window of the lock and swapped at the second marker
+    second = lock + orbit
+    chip.timing.mark(second)
+    clock = chip.write(chip.timing.free(chip.clock(lock + 8, 0)), WIN_HEIGHT, 0x646)
+    chip.write(chip.timing.free(clock), CTRL, SWAP_REQ)
+    chip.swap(second)
+    chip.note(second, "marker, heights 6, 4, 6 swapped in")
+    chip.timing.read(chip.timing.free(chip.clock(second + 5, 0)), WIN_HEIGHT)
+
+    # Directed crossings at the start of each orbit, random ones after them
+    for first in (lock, second):
+        for k, (words, text) in enumerate(cases):
+            most, _ = chip.occupancy(first + k, words)
+            if most > CLEAN_LIMIT:
+                raise ValueError(f"{name}: directed case '{text}' has {most} candidates in one instance")
+            chip.plane[first + k] = words
+            chip.note(first + k, text)
+        for k in range(first + len(cases), first + orbit):
+            chip.place(k, lambda: random_plane(chip.rng), CLEAN_LIMIT)
+    return chip
+
+
 SCENARIOS = {
     "chip_clean": scenario_chip_clean,
     "chip_halo_missing": scenario_chip_halo_missing,
     "chip_halo_badcrc": scenario_chip_halo_badcrc,
     "chip_swap": scenario_chip_swap,
     "chip_mht": scenario_chip_mht,
+    "chip_tall": scenario_chip_tall,
 }
 
 
