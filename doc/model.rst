@@ -97,6 +97,19 @@ another clock, a missing or extra frame, a differing beat,
 ``m_out_valid`` outside a listed frame, and on any response that differs
 in clock, data or error.
 
+Window heights
+--------------
+
+Every crossing takes the half heights H[s] from ``WIN_HEIGHT`` in its
+active configuration, so a new height set is used from the swapping marker
+on, with the rest of the shadow set. The window of size s at row c covers
+rows max(c-H[s], 0) to min(c+H[s], 39), and its pileup is taken over the
+same rows. The model applies a ``WIN_HEIGHT`` write only when every field
+of the value after the strobed bytes are merged is in its range, and
+otherwise responds with PSLVERR and keeps the old value. ``Config.height``
+holds the three values for the generators and the checks, and
+``sfj_model.WIN_HEIGHT`` is the register offset.
+
 Open update clocks
 ------------------
 
@@ -184,8 +197,12 @@ Independent checks
 Every run compares the model with a second implementation and fails on any
 difference:
 
-* window sums of the summed-area table (held modulo 2^17) against
-  ``scipy.ndimage.uniform_filter`` with zero padding, every crossing and
+* W, has-saturated and has-bad of the summed-area tables (held modulo
+  2^17) against ``scipy.ndimage.uniform_filter`` of size 2H+1 rows by 2h+1
+  columns with zero padding, at the crossing's heights, every crossing and
+  size;
+* the row densities and the pileup of every row against sums of shifted
+  rows, with R(n) computed as floor((2^27 + n) / 2n), every crossing and
   size;
 * every lane CRC and frame CRC of the table-driven CRC against ``zlib``;
 * MHTx, MHTy and the missing-HT saturated flag of every frame against
@@ -193,8 +210,9 @@ difference:
   candidate's ET and its table entry in NumPy int64 where the model
   multiplies column sums by the tables, every crossing and size, and fails on a bit set outside the fields of beats 8 and 9;
 * the vectorized local maxima against a position-by-position search of the
-  24 neighbours, and every list against Python's sort, on 256 crossings
-  spread over the run (every crossing in a shorter run).
+  24 neighbours on the windows of the uniform filter, and every list against
+  Python's sort, on 256 crossings spread over the run (every crossing in a
+  shorter run).
 
 Scenarios
 ---------
@@ -284,8 +302,8 @@ and η bin, calibration overflow, count and sum thresholds, the suspect
 reach of a single bad-CRC column and saturated towers in the halo. It also
 finds a swap on a crossing with a bad CRC and a pending swap held by
 ``swap_enable`` low. Window sums, pileup and the calibrated quotient are
-computed again from the delivered towers, and a disagreement with the
-model is reported as an error.
+computed again from the delivered towers at the crossing's heights, and a
+disagreement with the model is reported as an error.
 
 The generator runs it after writing the file of a scenario listed in its
 ``CORNER_CASES`` table and exits non-zero when a listed case is missing at
@@ -320,6 +338,8 @@ Accuracy
 design sent, in the ``F`` format above. For every listed jet it computes
 the calibrated, pileup-subtracted ET in double precision from the delivered
 towers, with real row means and the ET bin from the raw window sum, and
-compares it with the reported ET. The target is 99.9% of jets within 1 LSB
+compares it with the reported ET. The window and pileup rows follow the
+heights of the crossing's configuration, which the script takes from the
+register writes in the event file. The target is 99.9% of jets within 1 LSB
 and every jet within 2 LSB. The script exits non-zero when the target is
 missed or no jet was compared, and ``make accuracy`` runs it.

@@ -724,12 +724,15 @@ Scenario              Seed  Stimulus
                             loaded with the 16 of its own core, and ``SUM_THR`` swapped in
                             at the lock, then the crossings of ``chip_clean`` and 24
                             random ones
+``chip_tall``         36    Window heights 5, 6, 5 swapped in at the lock and 6, 4, 6 at
+                            the next marker, each orbit with the crossings of
+                            ``chip_clean`` and 20 random ones
 ===================== ===== ==============================================================
 
 The generator keeps at most 12 candidates of a size in each instance's core
 for the clean scenarios, and at most 9 of the clean plane for the error
 scenarios, so every candidate is listed. The reset configuration, or in
-``chip_swap`` and ``chip_mht`` the configuration in force, has ``PU_CAP`` = 0, so the
+``chip_swap``, ``chip_mht`` and ``chip_tall`` the configuration in force, has ``PU_CAP`` = 0, so the
 subtracted ET equals the window sum in both instances.
 
 Checks
@@ -742,7 +745,7 @@ ends with ``TEST PASSED <name>`` only when both instances pass.
 ``dv/model/check_chip.py`` then reads ``global.npz`` and both received-frame
 files and checks, without the model:
 
-* for ``chip_clean``, ``chip_swap`` and ``chip_mht``, that the jets reported by A and B
+* for ``chip_clean``, ``chip_swap``, ``chip_mht`` and ``chip_tall``, that the jets reported by A and B
   together equal the local maxima of the 44-column plane at global columns
   6 to 37, size by size and crossing by crossing, each reported exactly
   once and by the instance that owns the column, with the calibrated ET,
@@ -764,7 +767,8 @@ files and checks, without the model:
   beat 0 equal the injected faults.
 
 The local maxima are found by a plain search of the 24 neighbours on window
-sums built from shifted additions, with windows clipped at the η edges. The
+sums built from shifted additions, with windows of the active heights
+clipped at the η edges. The
 script prints what it compared and fails when no crossing or no jet was
 compared. Frames of crossings issued after the last slot carry no event
 data and are not compared.
