@@ -111,27 +111,33 @@ module sfj_csr_cfg (
     end
   end
 
-  // Merge the WIN_HEIGHT fields under their strobes
-  // Each field is checked as the 4-bit value the write would leave, so a
-  // write of 8 to 15 is refused even though only 3 bits are held.
+  // Check the strobed WIN_HEIGHT fields
+  // The held set is always in range, so a field can only leave the range
+  // through a strobed byte. Each written field is compared as 4 bits and its
+  // strobe gates the result last, which keeps the wide strobe net off the
+  // compares.
   wire [HEIGHTS_W-1:0] height_merged;
-  wire [SIZES-1:0] height_field_legal;
+  wire [SIZES-1:0] height_field_illegal;
+  wire [SIZES*HEIGHT_FIELD_W-1:0] height_word;
   genvar height_size;
   generate
     for (height_size = 0; height_size < SIZES; height_size = height_size + 1) begin : g_height
       localparam integer HALF = `SFJ_HALF(height_size);
       localparam [HEIGHT_FIELD_W-1:0] HEIGHT_MIN = HALF[HEIGHT_FIELD_W-1:0];
-      wire [HEIGHT_FIELD_W-1:0] held = {1'b0, height_reg[HEIGHT_W*height_size+:HEIGHT_W]};
+      wire strobed = s_wmask[HEIGHT_FIELD_W*height_size];
       wire [HEIGHT_FIELD_W-1:0] written = s_wdata[HEIGHT_FIELD_W*height_size+:HEIGHT_FIELD_W];
-      wire [HEIGHT_FIELD_W-1:0] strobed = s_wmask[HEIGHT_FIELD_W*height_size+:HEIGHT_FIELD_W];
-      wire [HEIGHT_FIELD_W-1:0] field = (held & ~strobed) | (written & strobed);
-      assign height_merged[HEIGHT_W*height_size+:HEIGHT_W] = field[HEIGHT_W-1:0];
-      assign height_field_legal[height_size] = (field >= HEIGHT_MIN) & (field <= HEIGHT_MAX);
+      assign height_field_illegal[height_size] = strobed &
+                                                 ((written < HEIGHT_MIN) | (written > HEIGHT_MAX));
+      assign height_merged[HEIGHT_W*height_size+:HEIGHT_W] =
+          strobed ? written[HEIGHT_W-1:0] : height_reg[HEIGHT_W*height_size+:HEIGHT_W];
+      assign height_word[HEIGHT_FIELD_W*height_size+:HEIGHT_FIELD_W] = {
+        1'b0, height_reg[HEIGHT_W*height_size+:HEIGHT_W]
+      };
     end
   endgenerate
 
-  // Refuse shadow writes while a swap is busy, and illegal heights
-  wire height_illegal = (s_word_addr == ADDR_WIN_HEIGHT) & ~(&height_field_legal);
+  // Refuse shadow writes while a swap is busy, and heights out of range
+  wire height_illegal = (s_word_addr == ADDR_WIN_HEIGHT) & (|height_field_illegal);
   assign m_refuse = m_hit & s_write & (s_swap_busy | height_illegal);
 
   // Decode the access address, one select per register word
@@ -281,11 +287,8 @@ module sfj_csr_cfg (
                 ({32{coef_sel_next[index]}} & {{(32 - COEF_W) {1'b0}}, coef_reg[COEF_W*index+:COEF_W]});
     end
     m_rdata = m_rdata | ({32{mht_hit}} & {{(32 - MHT_W) {1'b0}}, mht_word});
-    for (index = 0; index < SIZES; index = index + 1) begin
-      m_rdata[HEIGHT_FIELD_W*index+:HEIGHT_W] = m_rdata[HEIGHT_FIELD_W*index+:HEIGHT_W] |
-                                                 ({HEIGHT_W{height_sel_next}} &
-                                                  height_reg[HEIGHT_W*index+:HEIGHT_W]);
-    end
+    m_rdata = m_rdata |
+              ({32{height_sel_next}} & {{(32 - SIZES * HEIGHT_FIELD_W) {1'b0}}, height_word});
   end
 
   // Write the addressed register, bytes under their strobes
