@@ -174,6 +174,13 @@ register their write selects from the decode of the decision clock. The
 write enables of the completion clock then start from flip-flops, which
 keeps the command decode out of the path to the spy capture enables.
 
+``WIN_HEIGHT`` holds 3 bits a field, because every value in range fits in
+them. The range check of a write compares each written 4-bit field with
+its limits and gates the result with the field's strobe last. The held set
+is always in range, so this equals a check of the merged value, and the
+strobe copies, which fan out to every shadow register, reach the refusal
+through one gate instead of through the compares.
+
 ``s_apb_pready`` is the AND of its register and ``rst_n``, so that no
 transfer completes while the block is in reset. It is the only output with
 a gate after its register.
