@@ -5,10 +5,11 @@ module sfj_lbuf_select #(
     parameter integer WIDTH = 17
 ) (
     input  wire                                                  clk,
+    input  wire                                                  rst_n,
     input  wire [                   `SFJ_GROUP_TOWERS*WIDTH-1:0] s_rows,
-    input  wire                                                  s_group_first,
-    input  wire                                                  s_group_second,
-    input  wire                                                  s_group_last,
+    input  wire                                                  s_select_live,
+    input  wire [                                           3:0] s_select_group,
+    input  wire [                         `SFJ_HEIGHTS_W-1:0] s_select_height,
     output wire [`SFJ_SIZES*`SFJ_GROUP_ROWS*`SFJ_COLS*WIDTH-1:0] m_bot,
     output wire [`SFJ_SIZES*`SFJ_GROUP_ROWS*`SFJ_COLS*WIDTH-1:0] m_top
 );
@@ -17,22 +18,80 @@ module sfj_lbuf_select #(
   localparam integer GROUP_ROWS = `SFJ_GROUP_ROWS;
   localparam integer TOWERS = `SFJ_GROUP_TOWERS;
   localparam integer SIZES = `SFJ_SIZES;
+  localparam integer LAST_ROW = `SFJ_ROWS - 1;
+  localparam integer LAST_GROUP = `SFJ_GROUPS - 1;
+  localparam integer HEIGHT_W = `SFJ_HEIGHT_W;
+  localparam integer HEIGHT_MAX = `SFJ_HEIGHT_MAX;
   localparam integer ROW_W = COLS * WIDTH;
   localparam integer SELECT_W = SIZES * GROUP_ROWS * ROW_W;
-  localparam [ROW_W-1:0] ROW_ZERO = {ROW_W{1'b0}};
 
-  // Groups j, j-1 and the last row of j-2
-  reg  [TOWERS*WIDTH-1:0] current_reg;
-  reg  [TOWERS*WIDTH-1:0] previous_reg;
-  reg  [       ROW_W-1:0] older_reg;
-  reg  [    SELECT_W-1:0] bot_reg;
-  reg  [    SELECT_W-1:0] top_reg;
+  // Rows held for window group j, from row 4j-5 (position 0) to row 4j+11
+  // (position 16): the last row of group j-2, groups j-1, j, j+1 and the
+  // input group j+2
+  localparam integer BEHIND = GROUP_ROWS + 1;
+  localparam integer POSITIONS = BEHIND + 3 * GROUP_ROWS;
 
-  wire [    SELECT_W-1:0] bot_next;
-  wire [    SELECT_W-1:0] top_next;
+  // Find the position of the bottom row, min(c+H, 39)
+  function integer bottom_position;
+    input integer group;
+    input integer window_row;
+    input integer height;
+    integer bottom;
+    begin
+      bottom = GROUP_ROWS * group + 2 + window_row + height;
+      if (bottom > LAST_ROW) bottom = LAST_ROW;
+      bottom_position = bottom - GROUP_ROWS * group + BEHIND;
+    end
+  endfunction
+
+  // Find the position of the top row, max(c-H, 0)-1, or -1 for row -1
+  function integer top_position;
+    input integer group;
+    input integer window_row;
+    input integer height;
+    integer top;
+    begin
+      top = GROUP_ROWS * group + 2 + window_row - height;
+      if (top <= 0) top_position = -1;
+      else top_position = top - 1 - GROUP_ROWS * group + BEHIND;
+    end
+  endfunction
+
+  // Mark the positions that some window group and legal height can select
+  function [POSITIONS-1:0] reach;
+    input integer half;
+    input integer window_row;
+    input integer top_side;
+    integer group;
+    integer height;
+    integer position;
+    begin
+      reach = {POSITIONS{1'b0}};
+      for (group = -1; group <= LAST_GROUP; group = group + 1) begin
+        for (height = half; height <= HEIGHT_MAX; height = height + 1) begin
+          position = top_side != 0 ? top_position(group, window_row, height) :
+              bottom_position(group, window_row, height);
+          if (position >= 0) reach[position] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // Groups j+1, j, j-1 and the last row of j-2
+  reg  [     TOWERS*WIDTH-1:0] ahead_reg;
+  reg  [     TOWERS*WIDTH-1:0] current_reg;
+  reg  [     TOWERS*WIDTH-1:0] previous_reg;
+  reg  [            ROW_W-1:0] older_reg;
+  reg  [         SELECT_W-1:0] bot_reg;
+  reg  [         SELECT_W-1:0] top_reg;
+
+  wire [POSITIONS*ROW_W-1:0] rows = {s_rows, ahead_reg, current_reg, previous_reg, older_reg};
+  wire [         SELECT_W-1:0] bot_next;
+  wire [         SELECT_W-1:0] top_next;
 
   always @(posedge clk) begin
-    current_reg  <= s_rows;
+    ahead_reg    <= s_rows;
+    current_reg  <= ahead_reg;
     previous_reg <= current_reg;
     older_reg    <= previous_reg[(GROUP_ROWS-1)*ROW_W+:ROW_W];
   end
@@ -42,29 +101,63 @@ module sfj_lbuf_select #(
     for (size = 0; size < SIZES; size = size + 1) begin : g_size
       localparam integer HALF = `SFJ_HALF(size);
 
+      wire [HEIGHT_W-1:0] height = s_select_height[size*HEIGHT_W+:HEIGHT_W];
+
       for (row = 0; row < GROUP_ROWS; row = row + 1) begin : g_row
         localparam integer OUT = (size * GROUP_ROWS + row) * ROW_W;
-        localparam integer BOT_ROW = row + HALF;
-        localparam integer TOP_ROW = row - HALF - 1;
+        localparam [POSITIONS-1:0] BOT_REACH = reach(HALF, row, 0);
+        localparam [POSITIONS-1:0] TOP_REACH = reach(HALF, row, 1);
 
-        // Select bottom row, clipped at row 39
-        if (BOT_ROW < GROUP_ROWS) begin : g_bot_current
-          assign bot_next[OUT+:ROW_W] = current_reg[BOT_ROW*ROW_W+:ROW_W];
-        end else begin : g_bot_next
-          assign bot_next[OUT+:ROW_W] = s_group_last ?
-              current_reg[(GROUP_ROWS-1)*ROW_W+:ROW_W] :
-              s_rows[(BOT_ROW-GROUP_ROWS)*ROW_W+:ROW_W];
+        reg     [POSITIONS-1:0] bot_select_next;
+        reg     [POSITIONS-1:0] top_select_next;
+        reg     [POSITIONS-1:0] bot_select_reg;
+        reg     [POSITIONS-1:0] top_select_reg;
+        reg     [    ROW_W-1:0] bot_row;
+        reg     [    ROW_W-1:0] top_row;
+        integer                 group;
+        integer                 bot_at;
+        integer                 top_at;
+        integer                 decode_at;
+        integer                 mux_at;
+
+        // Decode the rows of the next window group
+        // The select is registered a clock ahead from the predicted group and
+        // the height set of the next clock, so that only an AND-OR of at most
+        // six rows sits in front of the output register.
+        always @* begin
+          group  = $signed({{(32 - 4) {s_select_group[3]}}, s_select_group});
+          bot_at = bottom_position(group, row, $signed({{(32 - HEIGHT_W) {1'b0}}, height}));
+          top_at = top_position(group, row, $signed({{(32 - HEIGHT_W) {1'b0}}, height}));
+          for (decode_at = 0; decode_at < POSITIONS; decode_at = decode_at + 1) begin
+            bot_select_next[decode_at] = s_select_live & (bot_at == decode_at) & BOT_REACH[decode_at];
+            top_select_next[decode_at] = s_select_live & (top_at == decode_at) & TOP_REACH[decode_at];
+          end
         end
 
-        // Select top row, row -1 reads zero
-        if (TOP_ROW >= 0) begin : g_top_current
-          assign top_next[OUT+:ROW_W] = current_reg[TOP_ROW*ROW_W+:ROW_W];
-        end else if (TOP_ROW >= -GROUP_ROWS) begin : g_top_previous
-          assign top_next[OUT+:ROW_W] = s_group_first ?
-              ROW_ZERO : previous_reg[(TOP_ROW+GROUP_ROWS)*ROW_W+:ROW_W];
-        end else begin : g_top_older
-          assign top_next[OUT+:ROW_W] = (s_group_first | s_group_second) ? ROW_ZERO : older_reg;
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            bot_select_reg <= {POSITIONS{1'b0}};
+            top_select_reg <= {POSITIONS{1'b0}};
+          end else begin
+            bot_select_reg <= bot_select_next;
+            top_select_reg <= top_select_next;
+          end
         end
+
+        // Select bottom and top rows, no select reads zero
+        always @* begin
+          bot_row = {ROW_W{1'b0}};
+          top_row = {ROW_W{1'b0}};
+          for (mux_at = 0; mux_at < POSITIONS; mux_at = mux_at + 1) begin
+            bot_row = bot_row |
+                ({ROW_W{bot_select_reg[mux_at] & BOT_REACH[mux_at]}} & rows[mux_at*ROW_W+:ROW_W]);
+            top_row = top_row |
+                ({ROW_W{top_select_reg[mux_at] & TOP_REACH[mux_at]}} & rows[mux_at*ROW_W+:ROW_W]);
+          end
+        end
+
+        assign bot_next[OUT+:ROW_W] = bot_row;
+        assign top_next[OUT+:ROW_W] = top_row;
       end
     end
   endgenerate
