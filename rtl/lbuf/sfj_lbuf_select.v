@@ -32,7 +32,7 @@ module sfj_lbuf_select #(
   localparam integer POSITIONS = BEHIND + 3 * GROUP_ROWS;
 
   // Find the position of the bottom row, min(c+H, 39)
-  function integer bottom_position;
+  function automatic integer bottom_position;
     input integer group;
     input integer window_row;
     input integer height;
@@ -45,7 +45,7 @@ module sfj_lbuf_select #(
   endfunction
 
   // Find the position of the top row, max(c-H, 0)-1, or -1 for row -1
-  function integer top_position;
+  function automatic integer top_position;
     input integer group;
     input integer window_row;
     input integer height;
@@ -58,7 +58,7 @@ module sfj_lbuf_select #(
   endfunction
 
   // Mark the positions that some window group and legal height can select
-  function [POSITIONS-1:0] reach;
+  function automatic [POSITIONS-1:0] reach;
     input integer half;
     input integer window_row;
     input integer top_side;
@@ -125,7 +125,7 @@ module sfj_lbuf_select #(
         // the height set of the next clock, so that only an AND-OR of at most
         // six rows sits in front of the output register.
         always @* begin
-          group  = $signed({{(32 - 4) {s_select_group[3]}}, s_select_group});
+          group  = (s_select_group == 4'hF) ? -1 : $signed({{(32 - 4) {1'b0}}, s_select_group});
           bot_at = bottom_position(group, row, $signed({{(32 - HEIGHT_W) {1'b0}}, height}));
           top_at = top_position(group, row, $signed({{(32 - HEIGHT_W) {1'b0}}, height}));
           for (decode_at = 0; decode_at < POSITIONS; decode_at = decode_at + 1) begin
