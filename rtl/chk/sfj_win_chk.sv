@@ -21,7 +21,7 @@ module sfj_win_chk (
   localparam int SUM_W = `SFJ_SUM_W;
   localparam int ET_MAX = 1023;
   localparam logic [3:0] LAST_SLOT = 4'(`SFJ_BEATS - 1);
-  localparam logic [3:0] GROUPS = 4'(`SFJ_GROUPS);
+  localparam int TALLEST = 2 * `SFJ_HEIGHT_MAX + 1;
 
   wire                   valid = m_tok[`SFJ_TOK_VALID];
   wire                   group_valid = m_tok[`SFJ_TOK_GVALID];
@@ -32,13 +32,17 @@ module sfj_win_chk (
   logic [    STAGES-1:0] settled_reg;
   logic [`SFJ_TOK_W-1:0] s_tok_reg                            [STAGES];
   logic                  valid_reg;
+  logic                  group_valid_reg;
   logic [           3:0] slot_reg;
+  logic [           3:0] group_reg;
   always_ff @(posedge clk) begin
     settled_reg  <= rst_n ? {settled_reg[STAGES-2:0], 1'b1} : '0;
     s_tok_reg[0] <= s_tok;
     for (int stage = 1; stage < STAGES; stage++) s_tok_reg[stage] <= s_tok_reg[stage-1];
-    valid_reg <= valid;
-    slot_reg  <= slot;
+    valid_reg       <= valid;
+    group_valid_reg <= group_valid;
+    slot_reg        <= slot;
+    group_reg       <= group;
   end
 
   // Name the slot rules
@@ -47,10 +51,13 @@ module sfj_win_chk (
   wire slot_restart = !valid || slot == 4'd0;
   wire slot_bounded = !valid || slot <= LAST_SLOT;
   wire first_at_zero = !valid || m_tok[`SFJ_TOK_FIRST] == (slot == 4'd0);
-  wire group_behind_slot = group_valid == (valid && slot >= 4'd1 && slot <= GROUPS) &&
-      (!group_valid || group + 4'd1 == slot);
+  wire group_behind_slot = group_valid == (valid && slot >= 4'd1) &&
+      (!group_valid || group + 4'd2 == slot);
+  wire group_step = group_valid && group == group_reg + 4'd1;
 
   // Find sums above the exact range
+  // The window is at most 2H+1 rows tall for the largest H of any height
+  // set, because this unit does not see the active heights.
   logic sums_bounded;
   logic saturated_bounded;
   always_comb begin
@@ -58,11 +65,8 @@ module sfj_win_chk (
     saturated_bounded = 1'b1;
     for (int size = 0; size < `SFJ_SIZES; size++) begin
       for (int window = 0; window < WINDOWS; window++) begin
-        if (int'(m_sum[(size*WINDOWS+window)*SUM_W+:SUM_W]) > (2 *
-            `SFJ_HALF(size)
-            + 1) * (2 *
-            `SFJ_HALF(size)
-            + 1) * ET_MAX) begin
+        if (int'(m_sum[(size*WINDOWS+window)*SUM_W+:SUM_W]) >
+            (2 * `SFJ_HALF(size) + 1) * TALLEST * ET_MAX) begin
           sums_bounded = 1'b0;
         end
         if (m_hsat[size*WINDOWS+window] &&
@@ -89,9 +93,14 @@ module sfj_win_chk (
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
       settled_reg[0] && valid_reg && slot_reg == LAST_SLOT |-> slot_restart);
 
-  // Group j rides slot j+1
+  // Window group j rides slot j+2
   group_field :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) group_behind_slot);
+
+  // Window groups follow -1 to 9 within a crossing
+  group_next :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+      settled_reg[0] && group_valid_reg && slot_reg != LAST_SLOT |-> group_step);
 
   // Window sums stay in the exact range
   sum_bound :
