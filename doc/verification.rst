@@ -658,6 +658,19 @@ Point                                             Reached when                  
 ``sfj_mht_cov`` ``c_colsum_high``                 A column sum above 2^17 in a finished crossing                                                                                           ``mht_colsum``
 ``sfj_mht_cov`` ``c_saturated``                   A missing-HT result is stored with the saturated flag                                                                                    ``mht_threshold``
 ``sfj_mht_cov`` ``c_table_swap``                  A swap loads missing-HT tables that differ from the active ones                                                                          ``mht_swap``
+``sfj_lbuf_cov`` ``c_height_5x5_2``               A window group leaves the row buffer with half height 2 active for 5x5                                                                   ``tall_random``
+``sfj_lbuf_cov`` ``c_height_5x5_3``               A window group leaves the row buffer with half height 3 active for 5x5                                                                   ``tall_random``
+``sfj_lbuf_cov`` ``c_height_5x5_4``               A window group leaves the row buffer with half height 4 active for 5x5                                                                   ``tall_random``
+``sfj_lbuf_cov`` ``c_height_5x5_5``               A window group leaves the row buffer with half height 5 active for 5x5                                                                   ``tall_random``
+``sfj_lbuf_cov`` ``c_height_5x5_6``               A window group leaves the row buffer with half height 6 active for 5x5                                                                   ``tall_random``
+``sfj_lbuf_cov`` ``c_height_7x7_3``               A window group leaves the row buffer with half height 3 active for 7x7                                                                   ``tall_random``
+``sfj_lbuf_cov`` ``c_height_7x7_4``               A window group leaves the row buffer with half height 4 active for 7x7                                                                   ``tall_random``
+``sfj_lbuf_cov`` ``c_height_7x7_5``               A window group leaves the row buffer with half height 5 active for 7x7                                                                   ``tall_random``
+``sfj_lbuf_cov`` ``c_height_7x7_6``               A window group leaves the row buffer with half height 6 active for 7x7                                                                   ``tall_random``
+``sfj_lbuf_cov`` ``c_height_9x9_4``               A window group leaves the row buffer with half height 4 active for 9x9                                                                   ``tall_random``
+``sfj_lbuf_cov`` ``c_height_9x9_5``               A window group leaves the row buffer with half height 5 active for 9x9                                                                   ``tall_random``
+``sfj_lbuf_cov`` ``c_height_9x9_6``               A window group leaves the row buffer with half height 6 active for 9x9                                                                   ``tall_random``
+``sfj_lbuf_cov`` ``c_height_swap``                A swapping first slot loads half heights that differ from the active ones                                                                ``tall_swap``
 ================================================= ======================================================================================================================================== =============================================
 
 Targets

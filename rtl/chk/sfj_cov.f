@@ -7,3 +7,4 @@ rtl/chk/sfj_halo_cov.sv
 rtl/chk/sfj_tx_cov.sv
 rtl/chk/sfj_mht_cov.sv
 rtl/chk/sfj_ttc_cov.sv
+rtl/chk/sfj_lbuf_cov.sv
