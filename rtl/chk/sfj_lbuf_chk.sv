@@ -46,25 +46,25 @@ module sfj_lbuf_chk (
   localparam logic [3:0] GROUPS = 4'(`SFJ_GROUPS);
   localparam logic [`SFJ_TOK_W-1:0] REWRITTEN = {{(`SFJ_TOK_W - 12) {1'b0}}, 4'hF, 4'h0, 4'h8};
 
-  wire                   valid = m_tok[`SFJ_TOK_VALID];
-  wire                   group_valid = m_tok[`SFJ_TOK_GVALID];
-  wire  [           3:0] slot = m_tok[`SFJ_TOK_SLOT];
-  wire  [           3:0] group = m_tok[`SFJ_TOK_GROUP];
-  wire                   in_valid = s_tok[`SFJ_TOK_VALID];
-  wire                   in_group_valid = s_tok[`SFJ_TOK_GVALID];
-  wire  [           3:0] in_slot = s_tok[`SFJ_TOK_SLOT];
-  wire  [           3:0] in_group = s_tok[`SFJ_TOK_GROUP];
-  wire                   height_load = in_valid && s_tok[`SFJ_TOK_FIRST] && s_tok[`SFJ_TOK_SWAP];
+  wire valid = m_tok[`SFJ_TOK_VALID];
+  wire group_valid = m_tok[`SFJ_TOK_GVALID];
+  wire [3:0] slot = m_tok[`SFJ_TOK_SLOT];
+  wire [3:0] group = m_tok[`SFJ_TOK_GROUP];
+  wire in_valid = s_tok[`SFJ_TOK_VALID];
+  wire in_group_valid = s_tok[`SFJ_TOK_GVALID];
+  wire [3:0] in_slot = s_tok[`SFJ_TOK_SLOT];
+  wire [3:0] in_group = s_tok[`SFJ_TOK_GROUP];
+  wire height_load = in_valid && s_tok[`SFJ_TOK_FIRST] && s_tok[`SFJ_TOK_SWAP];
 
   // Remember the previous clock
-  logic                  settled_reg;
+  logic settled_reg;
   logic [`SFJ_TOK_W-1:0] s_tok_reg;
-  logic                  valid_reg;
-  logic                  group_valid_reg;
-  logic [           3:0] slot_reg;
-  logic [           3:0] group_reg;
+  logic valid_reg;
+  logic group_valid_reg;
+  logic [3:0] slot_reg;
+  logic [3:0] group_reg;
   logic [`SFJ_HEIGHTS_W-1:0] height_reg;
-  logic                  height_load_reg;
+  logic height_load_reg;
   always_ff @(posedge clk) begin
     settled_reg     <= rst_n;
     s_tok_reg       <= s_tok;
@@ -136,8 +136,9 @@ module sfj_lbuf_chk (
   always_comb begin
     heights_legal = 1'b1;
     for (int size = 0; size < SIZES; size++) begin
-      if ((int'(height[size*HEIGHT_W+:HEIGHT_W]) < `SFJ_HALF(size)) ||
-          (int'(height[size*HEIGHT_W+:HEIGHT_W]) > `SFJ_HEIGHT_MAX)) begin
+      if ((int'(height[size*HEIGHT_W+:HEIGHT_W]) <
+          `SFJ_HALF(size)
+          ) || (int'(height[size*HEIGHT_W+:HEIGHT_W]) > `SFJ_HEIGHT_MAX)) begin
         heights_legal = 1'b0;
       end
     end

@@ -65,8 +65,9 @@ module sfj_win_chk (
     saturated_bounded = 1'b1;
     for (int size = 0; size < `SFJ_SIZES; size++) begin
       for (int window = 0; window < WINDOWS; window++) begin
-        if (int'(m_sum[(size*WINDOWS+window)*SUM_W+:SUM_W]) >
-            (2 * `SFJ_HALF(size) + 1) * TALLEST * ET_MAX) begin
+        if (int'(m_sum[(size*WINDOWS+window)*SUM_W+:SUM_W]) > (2 *
+            `SFJ_HALF(size)
+            + 1) * TALLEST * ET_MAX) begin
           sums_bounded = 1'b0;
         end
         if (m_hsat[size*WINDOWS+window] &&

@@ -10,7 +10,7 @@ module sfj_lbuf (
     input  wire [                   `SFJ_GROUP_TOWERS*`SFJ_CNT_W-1:0] s_nbad,
     input  wire [                   `SFJ_GROUP_WINDOWS*`SFJ_ET_W-1:0] s_center_et,
     input  wire [                  `SFJ_SIZES*`SFJ_GROUP_WINDOWS-1:0] s_seed,
-    input  wire [                                  `SFJ_HEIGHTS_W-1:0] s_cfg_height,
+    input  wire [                                 `SFJ_HEIGHTS_W-1:0] s_cfg_height,
     output wire [                                     `SFJ_TOK_W-1:0] m_tok,
     output wire [`SFJ_SIZES*`SFJ_GROUP_ROWS*`SFJ_COLS*`SFJ_SUM_W-1:0] m_bot_sum,
     output wire [`SFJ_SIZES*`SFJ_GROUP_ROWS*`SFJ_COLS*`SFJ_SUM_W-1:0] m_top_sum,

@@ -9,7 +9,7 @@ module sfj_lbuf_select #(
     input  wire [                   `SFJ_GROUP_TOWERS*WIDTH-1:0] s_rows,
     input  wire                                                  s_select_live,
     input  wire [                                           3:0] s_select_group,
-    input  wire [                         `SFJ_HEIGHTS_W-1:0] s_select_height,
+    input  wire [                            `SFJ_HEIGHTS_W-1:0] s_select_height,
     output wire [`SFJ_SIZES*`SFJ_GROUP_ROWS*`SFJ_COLS*WIDTH-1:0] m_bot,
     output wire [`SFJ_SIZES*`SFJ_GROUP_ROWS*`SFJ_COLS*WIDTH-1:0] m_top
 );
@@ -78,16 +78,16 @@ module sfj_lbuf_select #(
   endfunction
 
   // Groups j+1, j, j-1 and the last row of j-2
-  reg  [     TOWERS*WIDTH-1:0] ahead_reg;
-  reg  [     TOWERS*WIDTH-1:0] current_reg;
-  reg  [     TOWERS*WIDTH-1:0] previous_reg;
-  reg  [            ROW_W-1:0] older_reg;
-  reg  [         SELECT_W-1:0] bot_reg;
-  reg  [         SELECT_W-1:0] top_reg;
+  reg  [   TOWERS*WIDTH-1:0] ahead_reg;
+  reg  [   TOWERS*WIDTH-1:0] current_reg;
+  reg  [   TOWERS*WIDTH-1:0] previous_reg;
+  reg  [          ROW_W-1:0] older_reg;
+  reg  [       SELECT_W-1:0] bot_reg;
+  reg  [       SELECT_W-1:0] top_reg;
 
   wire [POSITIONS*ROW_W-1:0] rows = {s_rows, ahead_reg, current_reg, previous_reg, older_reg};
-  wire [         SELECT_W-1:0] bot_next;
-  wire [         SELECT_W-1:0] top_next;
+  wire [       SELECT_W-1:0] bot_next;
+  wire [       SELECT_W-1:0] top_next;
 
   always @(posedge clk) begin
     ahead_reg    <= s_rows;
