@@ -83,6 +83,31 @@ module sfj_lmax_chk (
   wire follows = tail_valid_reg && m_tok[`SFJ_TOK_GVALID] &&
       (m_tok[`SFJ_TOK_GROUP] == tail_group_reg + 4'd1) && (m_tok[`SFJ_TOK_XNUM] == tail_xnum_reg);
 
+  // Check the window groups at the input
+  // Slots 1 to 11 carry window groups -1 to 9, group -1 as 4'hF, and each
+  // window group after -1 follows the one before it in the same crossing.
+  wire [3:0] in_slot = s_tok[`SFJ_TOK_SLOT];
+  wire [3:0] in_group = s_tok[`SFJ_TOK_GROUP];
+  wire in_windowed = s_tok[`SFJ_TOK_VALID] && (in_slot >= 4'd1) && (in_slot <= 4'd11);
+
+  a_window_group_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+      s_tok[`SFJ_TOK_GVALID] |-> (in_windowed && (in_group == in_slot - 4'd2)));
+
+  a_window_group_every_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+      in_windowed |-> s_tok[`SFJ_TOK_GVALID]);
+
+  a_window_group_follows :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+      (s_tok[`SFJ_TOK_GVALID] && (in_group != 4'hF)) |-> ($past(
+      s_tok[`SFJ_TOK_GVALID]
+  ) && (in_group == $past(
+      in_group
+  ) + 4'd1) && (s_tok[`SFJ_TOK_XNUM] == $past(
+      s_tok[`SFJ_TOK_XNUM]
+  ))));
+
   // Pass the token on with only the group rewritten
   a_token_kept :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
@@ -96,6 +121,21 @@ module sfj_lmax_chk (
       m_tok[`SFJ_TOK_GVALID] |-> (m_tok[`SFJ_TOK_VALID] &&
       (m_tok[`SFJ_TOK_SLOT] >= GROUP_SLOT_LAG) &&
       (m_tok[`SFJ_TOK_GROUP] == m_tok[`SFJ_TOK_SLOT] - GROUP_SLOT_LAG)));
+
+  // Decide row group j only from window groups j-1 and j of one crossing
+  a_group_from_windows :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+      (m_tok[`SFJ_TOK_GVALID] && (warm_reg == 2'd3)) |-> ($past(
+      s_tok[`SFJ_TOK_GVALID], LAG
+  ) && ($past(
+      in_group, LAG
+  ) == m_tok[`SFJ_TOK_GROUP]) && $past(
+      s_tok[`SFJ_TOK_GVALID], LAG + 1
+  ) && ($past(
+      in_group, LAG + 1
+  ) == m_tok[`SFJ_TOK_GROUP] - 4'd1) && ($past(
+      s_tok[`SFJ_TOK_XNUM], LAG + 1
+  ) == m_tok[`SFJ_TOK_XNUM])));
 
   a_no_group_no_cand :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) !m_tok[`SFJ_TOK_GVALID] |-> (m_cand == '0));

@@ -22,37 +22,80 @@ module sfj_lmax_cov_size #(
   localparam int WIN_COLS = `SFJ_WIN_COLS;
   localparam int CORE_COLS = `SFJ_CORE_COLS;
   localparam int CORE = `SFJ_GROUP_CORE;
+  localparam int WINDOWS = `SFJ_GROUP_WINDOWS;
   localparam int CORE_OFFSET = `SFJ_CORE_FIRST - `SFJ_WIN_FIRST;
   localparam int SUM_W = `SFJ_SUM_W;
   localparam int ET_W = `SFJ_ET_W;
   localparam int KEY_W = SUM_W + ET_W;
+  localparam int REACH = 2;
+  localparam int BAND = `SFJ_HEIGHT_MAX;
 
-  // Per group: the first position of an equal-key pair, and an edge
-  // position that a neighbour without a seed would have beaten
-  logic [CORE-1:0] plateau_first[GROUPS];
-  logic [CORE-1:0] gated_edge[GROUPS];
+  // Hold the window group before the arriving one
+  logic [WINDOWS*KEY_W-1:0] held_key;
+  logic [WINDOWS-1:0] held_seed;
+  logic held_valid;
+  logic [3:0] held_group;
+  logic [`SFJ_XNUM_W-1:0] held_xnum;
 
-  function automatic logic [KEY_W-1:0] key_of(input int row, input int column);
+  always_ff @(posedge clk) begin
+    if (!rst_n) held_valid <= 1'b0;
+    else held_valid <= s_tok[`SFJ_TOK_GVALID];
+    held_group <= s_tok[`SFJ_TOK_GROUP];
+    held_xnum  <= s_tok[`SFJ_TOK_XNUM];
+    held_seed  <= s_seed;
+    for (int i = 0; i < WINDOWS; i++) begin
+      held_key[i*KEY_W+:KEY_W] <= {s_sum[i*SUM_W+:SUM_W], s_center_et[i*ET_W+:ET_W]};
+    end
+  end
+
+  // Row group j is decided when window group j follows window group j-1
+  wire [3:0] arriving_group = s_tok[`SFJ_TOK_GROUP];
+  wire linked = held_valid && s_tok[`SFJ_TOK_GVALID] && (int'(arriving_group) < GROUPS) &&
+      (arriving_group == held_group + 4'd1) && (s_tok[`SFJ_TOK_XNUM] == held_xnum);
+
+  // Read span row 0 to 7: the held window group, then the arriving one
+  function automatic logic [KEY_W-1:0] span_key(input int span, input int column);
     int index;
-    index = row * WIN_COLS + column;
-    key_of = {s_sum[index*SUM_W+:SUM_W], s_center_et[index*ET_W+:ET_W]};
+    index = (span % GROUP_ROWS) * WIN_COLS + column;
+    if (span < GROUP_ROWS) span_key = held_key[index*KEY_W+:KEY_W];
+    else span_key = {s_sum[index*SUM_W+:SUM_W], s_center_et[index*ET_W+:ET_W]};
   endfunction
 
-  // Mark plateau and seed-gated positions of each group on entry
-  // Only neighbours in the rows of the same group are compared, so a pair
-  // that straddles two groups is not counted here.
+  function automatic logic span_seed(input int span, input int column);
+    int index;
+    index = (span % GROUP_ROWS) * WIN_COLS + column;
+    span_seed = span < GROUP_ROWS ? held_seed[index] : s_seed[index];
+  endfunction
+
+  // Per row group: the first position of an equal-key pair inside the group
+  // and across into the next one, and edge positions that a neighbour
+  // without a seed would have beaten, inside the group and across
+  logic [CORE-1:0] plateau_first[GROUPS];
+  logic [CORE-1:0] plateau_across[GROUPS];
+  logic [CORE-1:0] gated_edge[GROUPS];
+  logic [CORE-1:0] gated_across[GROUPS];
+
+  // Mark the positions of each decided row group on arrival
+  // Rows 0 to 3 of the row group are span rows 2 to 5, and every neighbour
+  // lies in span rows 0 to 7. Neighbours outside rows 0 to 39 do not exist.
   // Keep the loops rolled, because unrolled they ran the Verilator build out of memory
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int group = 0; group < GROUPS; group++) begin
         plateau_first[group] <= '0;
+        plateau_across[group] <= '0;
         gated_edge[group] <= '0;
+        gated_across[group] <= '0;
       end
-    end else if (s_tok[`SFJ_TOK_GVALID] && (int'(s_tok[`SFJ_TOK_GROUP]) < GROUPS)) begin
+    end else if (linked) begin
       logic [CORE-1:0] first;
+      logic [CORE-1:0] first_across;
       logic [CORE-1:0] gated;
+      logic [CORE-1:0] gated_next;
       first = '0;
+      first_across = '0;
       gated = '0;
+      gated_next = '0;
       /*verilator unroll_disable*/
       for (int row = 0; row < GROUP_ROWS; row++) begin
         /*verilator unroll_disable*/
@@ -61,135 +104,42 @@ module sfj_lmax_cov_size #(
           int sector_row;
           logic [KEY_W-1:0] key;
           column = x + CORE_OFFSET;
-          sector_row = GROUP_ROWS * int'(s_tok[`SFJ_TOK_GROUP]) + row;
-          key = key_of(row, column);
+          sector_row = GROUP_ROWS * int'(arriving_group) + row;
+          key = span_key(row + REACH, column);
           for (int dr = -2; dr <= 2; dr++) begin
             for (int dx = -2; dx <= 2; dx++) begin
               int other_row;
-              int other_column;
+              int other_sector_row;
               logic later;
+              logic same_group;
+              logic other_seed;
               logic [KEY_W-1:0] other_key;
               other_row = row + dr;
-              other_column = column + dx;
+              other_sector_row = sector_row + dr;
               later = (dr > 0) || ((dr == 0) && (dx > 0));
-              if (((dr != 0) || (dx != 0)) && (other_row >= 0) && (other_row < GROUP_ROWS) &&
-                  s_seed[row*WIN_COLS+column]) begin
-                other_key = key_of(other_row, other_column);
-                if (later && s_seed[other_row*WIN_COLS+other_column] && (other_key == key)) begin
-                  first[row*CORE_COLS+x] = 1'b1;
+              same_group = (other_row >= 0) && (other_row < GROUP_ROWS);
+              if (((dr != 0) || (dx != 0)) && (other_sector_row >= 0) && (other_sector_row < ROWS) &&
+                  span_seed(row + REACH, column)) begin
+                other_key = span_key(other_row + REACH, column + dx);
+                other_seed = span_seed(other_row + REACH, column + dx);
+                if (later && other_seed && (other_key == key)) begin
+                  if (same_group) first[row*CORE_COLS+x] = 1'b1;
+                  else first_across[row*CORE_COLS+x] = 1'b1;
                 end
-                if (!s_seed[other_row*WIN_COLS+other_column] &&
-                    ((sector_row < HALF) || (sector_row > ROWS - 1 - HALF)) &&
+                if (!other_seed && ((sector_row < HALF) || (sector_row > ROWS - 1 - HALF)) &&
                     (later ? (other_key > key) : (other_key >= key))) begin
-                  gated[row*CORE_COLS+x] = 1'b1;
+                  if (same_group) gated[row*CORE_COLS+x] = 1'b1;
+                  else gated_next[row*CORE_COLS+x] = 1'b1;
                 end
               end
             end
           end
         end
       end
-      plateau_first[s_tok[`SFJ_TOK_GROUP]] <= first;
-      gated_edge[s_tok[`SFJ_TOK_GROUP]] <= gated;
-    end
-  end
-
-  // Keep the last two rows of the previous group
-  localparam int TAIL = 2 * WIN_COLS;
-
-  logic [TAIL*KEY_W-1:0] tail_key;
-  logic [TAIL-1:0] tail_seed;
-  logic tail_valid;
-  logic [3:0] tail_group;
-  logic [`SFJ_XNUM_W-1:0] tail_xnum;
-  logic linked;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) tail_valid <= 1'b0;
-    else tail_valid <= s_tok[`SFJ_TOK_GVALID];
-    tail_group <= s_tok[`SFJ_TOK_GROUP];
-    tail_xnum  <= s_tok[`SFJ_TOK_XNUM];
-    for (int i = 0; i < TAIL; i++) begin
-      tail_key[i*KEY_W+:KEY_W] <= key_of(GROUP_ROWS - 2 + i / WIN_COLS, i % WIN_COLS);
-      tail_seed[i] <= s_seed[(GROUP_ROWS-2)*WIN_COLS+i];
-    end
-  end
-
-  // Neighbours across a group boundary exist only for consecutive groups of one crossing
-  assign linked = tail_valid && s_tok[`SFJ_TOK_GVALID] && (int'(s_tok[`SFJ_TOK_GROUP]) < GROUPS) &&
-      (s_tok[`SFJ_TOK_GROUP] == tail_group + 4'd1) && (s_tok[`SFJ_TOK_XNUM] == tail_xnum);
-
-  // Mark plateau and seed-gated positions whose neighbour lies in the next group
-  // Rows 2 and 3 of the held group meet rows 0 and 1 of the entering one.
-  // The held group takes the plateau firsts and the gated positions with a
-  // later neighbour, the entering group those with an earlier neighbour.
-  logic [CORE-1:0] plateau_across[GROUPS];
-  logic [CORE-1:0] gated_across[GROUPS];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int group = 0; group < GROUPS; group++) begin
-        plateau_across[group] <= '0;
-        gated_across[group] <= '0;
-      end
-    end else if (s_tok[`SFJ_TOK_GVALID] && (int'(s_tok[`SFJ_TOK_GROUP]) < GROUPS)) begin
-      logic [CORE-1:0] first_above;
-      logic [CORE-1:0] gated_above;
-      logic [CORE-1:0] gated_below;
-      first_above = '0;
-      gated_above = '0;
-      gated_below = '0;
-      if (linked) begin
-        /*verilator unroll_disable*/
-        for (int tail_row = 0; tail_row < 2; tail_row++) begin
-          /*verilator unroll_disable*/
-          for (int row = 0; row < 2; row++) begin
-            /*verilator unroll_disable*/
-            for (int x = 0; x < CORE_COLS; x++) begin
-              for (int dx = -2; dx <= 2; dx++) begin
-                int column;
-                int above_row;
-                int below_row;
-                logic [KEY_W-1:0] above_key;
-                logic [KEY_W-1:0] below_key;
-                logic above_seed;
-                logic below_seed;
-                column = x + CORE_OFFSET;
-                above_row = GROUP_ROWS * int'(tail_group) + GROUP_ROWS - 2 + tail_row;
-                below_row = GROUP_ROWS * int'(s_tok[`SFJ_TOK_GROUP]) + row;
-
-                // Position x of the held group against the entering group
-                if ((below_row - above_row <= 2) && (column + dx >= 0) && (column + dx < WIN_COLS)) begin
-                  above_key = tail_key[(tail_row*WIN_COLS+column)*KEY_W+:KEY_W];
-                  above_seed = tail_seed[tail_row*WIN_COLS+column];
-                  below_key = key_of(row, column + dx);
-                  below_seed = s_seed[row*WIN_COLS+column+dx];
-                  if (above_seed && below_seed && (below_key == above_key)) begin
-                    first_above[(GROUP_ROWS-2+tail_row)*CORE_COLS+x] = 1'b1;
-                  end
-                  if (above_seed && !below_seed && (below_key > above_key) &&
-                      ((above_row < HALF) || (above_row > ROWS - 1 - HALF))) begin
-                    gated_above[(GROUP_ROWS-2+tail_row)*CORE_COLS+x] = 1'b1;
-                  end
-
-                  // Position x of the entering group against the held group
-                  above_key = tail_key[(tail_row*WIN_COLS+column+dx)*KEY_W+:KEY_W];
-                  above_seed = tail_seed[tail_row*WIN_COLS+column+dx];
-                  below_key = key_of(row, column);
-                  below_seed = s_seed[row*WIN_COLS+column];
-                  if (below_seed && !above_seed && (above_key >= below_key) &&
-                      ((below_row < HALF) || (below_row > ROWS - 1 - HALF))) begin
-                    gated_below[row*CORE_COLS+x] = 1'b1;
-                  end
-                end
-              end
-            end
-          end
-        end
-        plateau_across[tail_group] <= first_above;
-        gated_across[tail_group] <= gated_across[tail_group] | gated_above;
-      end
-      plateau_across[s_tok[`SFJ_TOK_GROUP]] <= '0;
-      gated_across[s_tok[`SFJ_TOK_GROUP]] <= gated_below;
+      plateau_first[arriving_group] <= first;
+      plateau_across[arriving_group] <= first_across;
+      gated_edge[arriving_group] <= gated;
+      gated_across[arriving_group] <= gated_next;
     end
   end
 
@@ -235,6 +185,31 @@ module sfj_lmax_cov_size #(
   c_plateau_one_across :
   cover property (@(posedge clk) disable iff (!rst_n)
       out_group_valid && ((m_cand & plateau_across[m_tok[`SFJ_TOK_GROUP]]) != '0));
+
+  // Candidates in the η edge bands of the tallest window
+  // The unit does not know the heights, so the band of the largest half
+  // height (rows 0 to 5 and 34 to 39) is covered at every size.
+  logic band_top;
+  logic band_bottom;
+
+  always_comb begin
+    band_top = 1'b0;
+    band_bottom = 1'b0;
+    for (int row = 0; row < GROUP_ROWS; row++) begin
+      int sector_row;
+      sector_row = GROUP_ROWS * int'(m_tok[`SFJ_TOK_GROUP]) + row;
+      if (m_cand[row*CORE_COLS+:CORE_COLS] != '0) begin
+        if (sector_row < BAND) band_top = 1'b1;
+        if (sector_row >= ROWS - BAND) band_bottom = 1'b1;
+      end
+    end
+  end
+
+  c_eta_band_top :
+  cover property (@(posedge clk) disable iff (!rst_n) out_group_valid && band_top);
+
+  c_eta_band_bottom :
+  cover property (@(posedge clk) disable iff (!rst_n) out_group_valid && band_bottom);
 
   // 5x5 has no edge row within two rows of another group, so its cover is
   // left out and the hit is passed up for the larger sizes alone

@@ -36,61 +36,63 @@ module sfj_lmax_proof_chk (
   localparam int CORE_LAST = `SFJ_CORE_LAST;
   localparam logic [3:0] LAST_GROUP = 4'(`SFJ_GROUPS - 1);
   localparam int SIDE = 2 * REACH + 1;
+  localparam int EARLY = LAG - 1;
+  localparam int LATE = LAG - 2;
 
-  // Delay gvalid, group and crossing number of the input tokens
-  // A group entering in clock t leaves in t+3, so the output of clock t
-  // belongs to the token at the input in t-3. Reset clears the line.
+  // Delay valid, gvalid, group and crossing number of the input tokens
+  // Row group j leaves two clocks after window group j entered, so at the
+  // output entry LATE holds the token of window group j and entry EARLY
+  // that of window group j-1. Reset clears the line.
   wire [TAG_W-1:0] tag = {s_tok[`SFJ_TOK_GVALID], s_tok[`SFJ_TOK_GROUP], s_tok[`SFJ_TOK_XNUM]};
-  logic [TAG_W-1:0] tag_line[LAG+1];
+  logic [TAG_W-1:0] tag_line[LAG];
+  logic [LAG-1:0] valid_line;
 
   always_ff @(posedge clk) begin
-    tag_line[0] <= rst_n ? tag : '0;
-    for (int i = 1; i <= LAG; i++) tag_line[i] <= rst_n ? tag_line[i-1] : '0;
+    tag_line[0]   <= rst_n ? tag : '0;
+    valid_line[0] <= rst_n & s_tok[`SFJ_TOK_VALID];
+    for (int i = 1; i < LAG; i++) begin
+      tag_line[i]   <= rst_n ? tag_line[i-1] : '0;
+      valid_line[i] <= rst_n & valid_line[i-1];
+    end
   end
 
-  // Link group j+1 to group j of the same crossing
+  // Link window group j to window group j-1 of the same crossing
+  // Window group -1 is 4'hF, so the 4-bit sum links it to window group 0.
   function automatic logic follows(input logic [TAG_W-1:0] later, input logic [TAG_W-1:0] earlier);
     return later[TAG_W-1] && earlier[TAG_W-1] && (later[XNUM_W-1:0] == earlier[XNUM_W-1:0]) &&
         (later[XNUM_W+:4] == earlier[XNUM_W+:4] + 4'd1);
   endfunction
 
-  wire linked = follows(tag_line[LAG-1], tag_line[LAG]);
-
-  // Delay token valid, window sums, central ET and seeds
-  // Entry i holds the input of i+1 clocks ago, so at the output entries
-  // LAG, LAG-1 and LAG-2 hold the group above, the decided group and the
-  // group below.
-  logic [LAG:0] valid_line;
-  logic [LAG:0][SIZES*WINDOWS*SUM_W-1:0] sum_line;
-  logic [LAG:0][WINDOWS*ET_W-1:0] et_line;
-  logic [LAG:0][SIZES*WINDOWS-1:0] seed_line;
-
-  always_ff @(posedge clk) begin
-    valid_line[0] <= rst_n & s_tok[`SFJ_TOK_VALID];
-    sum_line[0]   <= s_sum;
-    et_line[0]    <= s_center_et;
-    seed_line[0]  <= s_seed;
-    for (int i = 1; i <= LAG; i++) begin
-      valid_line[i] <= rst_n & valid_line[i-1];
-      sum_line[i]   <= sum_line[i-1];
-      et_line[i]    <= et_line[i-1];
-      seed_line[i]  <= seed_line[i-1];
-    end
-  end
-
-  // Find whether the decided group sits in a whole crossing
-  // The order is checked when the groups beside it are the ones of its own
-  // crossing and the next token belongs to that crossing too, and the
-  // output must be empty when no group is decided. Rows outside rows 0 to
-  // 39 do not exist, so group 0 has no group above and group 9 none below.
-  wire [TAG_W-1:0] tag_now = tag_line[LAG-1];
-  wire decided = tag_now[TAG_W-1];
-  wire [3:0] group_now = tag_now[XNUM_W+:4];
+  // Find whether a row group is decided
+  // Row group j is decided when window groups j-1 and j arrived in
+  // consecutive clocks of one crossing and j is 0 to 9. Rows outside rows 0
+  // to 39 do not exist, so group 0 has no rows above and group 9 none below.
+  wire [3:0] group_now = tag_line[LATE][XNUM_W+:4];
+  wire decided = valid_line[LATE] && follows(tag_line[LATE], tag_line[EARLY]) &&
+      (group_now <= LAST_GROUP);
   wire has_above = group_now != 4'd0;
   wire has_below = group_now != LAST_GROUP;
-  wire next_same = valid_line[LAG-2] && (tag_line[LAG-2][XNUM_W-1:0] == tag_now[XNUM_W-1:0]);
-  wire framed = decided && next_same && (!has_above || follows(tag_now, tag_line[LAG])) &&
-      (!has_below || follows(tag_line[LAG-2], tag_now));
+  logic decided_last;
+
+  always_ff @(posedge clk) decided_last <= rst_n & decided;
+
+  wire linked = decided && decided_last;
+
+  // Delay window sums, central ET and seeds
+  logic [LAG-1:0][SIZES*WINDOWS*SUM_W-1:0] sum_line;
+  logic [LAG-1:0][WINDOWS*ET_W-1:0] et_line;
+  logic [LAG-1:0][SIZES*WINDOWS-1:0] seed_line;
+
+  always_ff @(posedge clk) begin
+    sum_line[0]  <= s_sum;
+    et_line[0]   <= s_center_et;
+    seed_line[0] <= s_seed;
+    for (int i = 1; i < LAG; i++) begin
+      sum_line[i]  <= sum_line[i-1];
+      et_line[i]   <= et_line[i-1];
+      seed_line[i] <= seed_line[i-1];
+    end
+  end
 
   // Check each size
   for (genvar s = 0; s < SIZES; s++) begin : g_size
@@ -138,14 +140,18 @@ module sfj_lmax_proof_chk (
     assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) linked |-> (crowded_across == '0));
 
     // Apply the rule of the local maximum with plain key comparisons
+    // Rows 0 to 3 of the decided group and their neighbours two rows away
+    // are span rows 2 to 5 and 0 to 7 of the two window groups.
     logic [CORE-1:0] expected;
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       for (genvar col = CORE_FIRST; col <= CORE_LAST; col++) begin : g_col
         localparam int POS = row * COLS + col - CORE_FIRST;
-        localparam int WIN = row * WIN_COLS + col - WIN_FIRST;
+        localparam int SPAN = row + REACH;
+        localparam int WIN = (SPAN % ROWS) * WIN_COLS + col - WIN_FIRST;
+        localparam int LINE = SPAN < ROWS ? EARLY : LATE;
         wire [KEY_W-1:0] centre = {
-          sum_line[LAG-1][(s*WINDOWS+WIN)*SUM_W+:SUM_W], et_line[LAG-1][WIN*ET_W+:ET_W]
+          sum_line[LINE][(s*WINDOWS+WIN)*SUM_W+:SUM_W], et_line[LINE][WIN*ET_W+:ET_W]
         };
         wire [SIDE*SIDE-1:0] allowed;
 
@@ -153,16 +159,17 @@ module sfj_lmax_proof_chk (
           for (genvar col_step = -REACH; col_step <= REACH; col_step++) begin : g_dc
             localparam int BIT = (row_step + REACH) * SIDE + col_step + REACH;
             localparam int NROW = row + row_step;
-            localparam int NWIN = ((NROW + ROWS) % ROWS) * WIN_COLS + col + col_step - WIN_FIRST;
-            localparam int LINE = NROW < 0 ? LAG : NROW >= ROWS ? LAG - 2 : LAG - 1;
+            localparam int NSPAN = NROW + REACH;
+            localparam int NWIN = (NSPAN % ROWS) * WIN_COLS + col + col_step - WIN_FIRST;
+            localparam int NLINE = NSPAN < ROWS ? EARLY : LATE;
             wire [KEY_W-1:0] other = {
-              sum_line[LINE][(s*WINDOWS+NWIN)*SUM_W+:SUM_W], et_line[LINE][NWIN*ET_W+:ET_W]
+              sum_line[NLINE][(s*WINDOWS+NWIN)*SUM_W+:SUM_W], et_line[NLINE][NWIN*ET_W+:ET_W]
             };
-            wire other_seed = seed_line[LINE][s*WINDOWS+NWIN];
+            wire other_seed = seed_line[NLINE][s*WINDOWS+NWIN];
             wire other_exists = NROW < 0 ? has_above : NROW >= ROWS ? has_below : 1'b1;
 
             if ((row_step == 0) && (col_step == 0)) begin : g_centre
-              assign allowed[BIT] = seed_line[LAG-1][s*WINDOWS+WIN];
+              assign allowed[BIT] = seed_line[LINE][s*WINDOWS+WIN];
             end else if ((row_step < 0) || ((row_step == 0) && (col_step < 0))) begin : g_earlier
               assign allowed[BIT] = !other_exists || !other_seed || (centre > other);
             end else begin : g_later
@@ -176,7 +183,7 @@ module sfj_lmax_proof_chk (
     end
 
     a_proof_order :
-    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) (framed || !decided) |-> (cand == expected));
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) cand == expected);
   end
 
 endmodule

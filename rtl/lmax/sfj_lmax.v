@@ -23,23 +23,27 @@ module sfj_lmax (
   localparam integer WINDOWS = `SFJ_GROUP_WINDOWS;
   localparam integer CORE = `SFJ_GROUP_CORE;
   localparam [3:0] GROUP_STEP = 4'd1;
+  localparam [3:0] LAST_GROUP = `SFJ_GROUPS - 1;
 
   reg last_gvalid_reg;
   reg [3:0] last_group_reg;
   reg [`SFJ_XNUM_W-1:0] last_xnum_reg;
   reg [TOK_W-1:0] tok_reg;
-  reg below_reg;
   reg above_reg;
+  reg below_reg;
   reg [TOK_W-1:0] out_tok_reg;
   reg [TOK_W-1:0] tok_next;
 
+  wire [3:0] group = s_tok[`SFJ_TOK_GROUP];
   wire same_crossing = s_tok[`SFJ_TOK_XNUM] == last_xnum_reg;
 
-  // Check that the arriving group follows the held one
-  wire link = last_gvalid_reg & s_tok[`SFJ_TOK_GVALID] & same_crossing &
-      (s_tok[`SFJ_TOK_GROUP] == last_group_reg + GROUP_STEP);
+  // Decide row group j when window group j follows window group j-1
+  // Window group -1 arrives as 4'hF, so it links to window group 0 by the
+  // 4-bit wrap, and is itself never decided.
+  wire decide = last_gvalid_reg & s_tok[`SFJ_TOK_VALID] & s_tok[`SFJ_TOK_GVALID] & same_crossing &
+      (group == last_group_reg + GROUP_STEP) & (group <= LAST_GROUP);
 
-  // Hold the previous group's token
+  // Hold the previous window group's token
   always @(posedge clk) begin
     if (!rst_n) begin
       last_gvalid_reg <= 1'b0;
@@ -47,29 +51,29 @@ module sfj_lmax (
       last_xnum_reg   <= {`SFJ_XNUM_W{1'b0}};
     end else begin
       last_gvalid_reg <= s_tok[`SFJ_TOK_GVALID];
-      last_group_reg  <= s_tok[`SFJ_TOK_GROUP];
+      last_group_reg  <= group;
       last_xnum_reg   <= s_tok[`SFJ_TOK_XNUM];
     end
   end
 
-  // Label the slot with the held group, which is decided now
+  // Label the slot with the decided row group
   always @* begin
     tok_next = s_tok;
-    tok_next[`SFJ_TOK_GVALID] = last_gvalid_reg & s_tok[`SFJ_TOK_VALID] & same_crossing;
-    tok_next[`SFJ_TOK_GROUP] = last_group_reg;
+    tok_next[`SFJ_TOK_GVALID] = decide;
+    tok_next[`SFJ_TOK_GROUP] = decide ? group : 4'd0;
   end
 
-  // Track which neighbouring groups exist
+  // Find which neighbouring rows lie inside rows 0 to 39
   always @(posedge clk) begin
     if (!rst_n) begin
       tok_reg     <= {TOK_W{1'b0}};
-      below_reg   <= 1'b0;
       above_reg   <= 1'b0;
+      below_reg   <= 1'b0;
       out_tok_reg <= {TOK_W{1'b0}};
     end else begin
       tok_reg     <= tok_next;
-      below_reg   <= link;
-      above_reg   <= below_reg;
+      above_reg   <= group != 4'd0;
+      below_reg   <= group != LAST_GROUP;
       out_tok_reg <= tok_reg;
     end
   end

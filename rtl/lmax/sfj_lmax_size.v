@@ -163,102 +163,128 @@ module sfj_lmax_size (
     end
   endfunction
 
-  reg  [WINDOWS*SUM_W-1:0] last_sum_reg;
-  reg  [ WINDOWS*ET_W-1:0] last_et_reg;
-  reg  [         CORE-1:0] last_hsat_reg;
-  reg  [         CORE-1:0] last_hbad_reg;
-  reg  [      WINDOWS-1:0] last_seed_reg;
+  // Rows of the two window groups held for one decision
+  // Span rows 0 and 1 are rows 2 and 3 of the held window group, the first
+  // two rows of the decided row group. Span rows 2 to 5 are the arriving
+  // window group: the last two rows of the decided group and the first two
+  // rows of the next one.
+  localparam integer SPAN_ROWS = ROWS + REACH;
 
-  reg  [        PAIRS-1:0] cmp_reg;
-  reg  [        CROSS-1:0] cross_reg;
-  reg  [      WINDOWS-1:0] seed_cur_reg;
-  reg  [         TAIL-1:0] seed_below_reg;
-  reg  [         TAIL-1:0] seed_above_reg;
-  reg  [   CORE*SUM_W-1:0] core_sum_reg;
-  reg  [         CORE-1:0] core_hsat_reg;
-  reg  [         CORE-1:0] core_hbad_reg;
+  reg  [           TAIL*SUM_W-1:0] last_sum_reg;
+  reg  [            TAIL*ET_W-1:0] last_et_reg;
+  reg  [      REACH*CORE_COLS-1:0] last_hsat_reg;
+  reg  [      REACH*CORE_COLS-1:0] last_hbad_reg;
+  reg  [REACH*CORE_COLS*SUM_W-1:0] last_core_sum_reg;
+  reg  [                 TAIL-1:0] last_seed_reg;
 
-  reg  [         CORE-1:0] cand_reg;
-  reg  [   CORE*SUM_W-1:0] sum_reg;
-  reg  [         CORE-1:0] hsat_reg;
-  reg  [         CORE-1:0] hbad_reg;
+  reg  [                PAIRS-1:0] cmp_reg;
+  reg  [                CROSS-1:0] cross_reg;
+  reg  [              WINDOWS-1:0] seed_cur_reg;
+  reg  [                 TAIL-1:0] seed_below_reg;
+  reg  [                 TAIL-1:0] seed_above_reg;
+  reg  [           CORE*SUM_W-1:0] core_sum_reg;
+  reg  [                 CORE-1:0] core_hsat_reg;
+  reg  [                 CORE-1:0] core_hbad_reg;
 
-  wire [        PAIRS-1:0] cmp_next;
-  wire [   CORE*SUM_W-1:0] last_core_sum;
-  wire [         CORE-1:0] cand_next;
-  wire [         CORE-1:0] core_hsat_in;
-  wire [         CORE-1:0] core_hbad_in;
+  reg  [                 CORE-1:0] cand_reg;
+  reg  [           CORE*SUM_W-1:0] sum_reg;
+  reg  [                 CORE-1:0] hsat_reg;
+  reg  [                 CORE-1:0] hbad_reg;
+
+  wire [ SPAN_ROWS*COLS*KEY_W-1:0] span_key;
+  wire [                PAIRS-1:0] cmp_next;
+  wire [           CORE*SUM_W-1:0] arriving_core_sum;
+  wire [                 CORE-1:0] arriving_core_hsat;
+  wire [                 CORE-1:0] arriving_core_hbad;
+  wire [                 CORE-1:0] cand_next;
 
   genvar row, col, offset, row_step, col_step;
 
-  // Pick the core positions
+  // Pick the core positions of the arriving window group
   generate
     for (row = 0; row < ROWS; row = row + 1) begin : g_core_row
       for (col = CORE_FIRST; col <= CORE_LAST; col = col + 1) begin : g_core_col
         localparam integer WIN = row * COLS + col - WIN_FIRST;
         localparam integer POS = row * CORE_COLS + col - CORE_FIRST;
-        assign core_hsat_in[POS] = s_hsat[WIN];
-        assign core_hbad_in[POS] = s_hbad[WIN];
-        assign last_core_sum[POS*SUM_W+:SUM_W] = last_sum_reg[WIN*SUM_W+:SUM_W];
+        assign arriving_core_hsat[POS] = s_hsat[WIN];
+        assign arriving_core_hbad[POS] = s_hbad[WIN];
+        assign arriving_core_sum[POS*SUM_W+:SUM_W] = s_sum[WIN*SUM_W+:SUM_W];
       end
     end
   endgenerate
 
-  // Hold the previous group
+  // Hold the last two rows of the window group
   // Each size keeps its own copy of the central ET, which would otherwise
   // fan out to the comparisons of all three sizes.
   always @(posedge clk) begin
-    last_sum_reg  <= s_sum;
-    last_et_reg   <= s_center_et;
-    last_hsat_reg <= core_hsat_in;
-    last_hbad_reg <= core_hbad_in;
-    last_seed_reg <= s_seed;
+    last_sum_reg      <= s_sum[REACH*COLS*SUM_W+:TAIL*SUM_W];
+    last_et_reg       <= s_center_et[REACH*COLS*ET_W+:TAIL*ET_W];
+    last_hsat_reg     <= arriving_core_hsat[REACH*CORE_COLS+:REACH*CORE_COLS];
+    last_hbad_reg     <= arriving_core_hbad[REACH*CORE_COLS+:REACH*CORE_COLS];
+    last_core_sum_reg <= arriving_core_sum[REACH*CORE_COLS*SUM_W+:REACH*CORE_COLS*SUM_W];
+    last_seed_reg     <= s_seed[REACH*COLS+:TAIL];
   end
+
+  // Line up the keys of the span
+  generate
+    for (row = 0; row < SPAN_ROWS; row = row + 1) begin : g_span_row
+      for (col = 0; col < COLS; col = col + 1) begin : g_span_col
+        localparam integer SPAN = row * COLS + col;
+        if (row < REACH) begin : g_held
+          assign span_key[SPAN*KEY_W+:KEY_W] = {
+            last_sum_reg[SPAN*SUM_W+:SUM_W], last_et_reg[SPAN*ET_W+:ET_W]
+          };
+        end else begin : g_arriving
+          localparam integer WIN = SPAN - TAIL;
+          assign span_key[SPAN*KEY_W+:KEY_W] = {
+            s_sum[WIN*SUM_W+:SUM_W], s_center_et[WIN*ET_W+:ET_W]
+          };
+        end
+      end
+    end
+  endgenerate
 
   // Compare each position with its earlier neighbours
   // The earlier position of a pair takes the minuend, so no borrow means
-  // that its key is at least equal to the later one's. Pairs within a group
-  // are compared from the held copy, a clock after the group arrives. Only
-  // pairs that reach into the group above are compared on arrival, because
-  // the decision on that group needs them at once.
+  // that its key is at least equal to the later one's. Pairs of the decided
+  // row group sit at its rows 0 to 3, span rows 0 to 3. Pairs that reach
+  // into the next row group sit at rows 0 and 1 with an earlier row above
+  // row 0, and are read from span rows 2 to 5. Only pairs between the two
+  // held rows come from registers, every other pair is compared on arrival
+  // because the decision needs it in the next clock.
   generate
     for (row = 0; row < ROWS; row = row + 1) begin : g_cmp_row
       for (col = WIN_FIRST; col < WIN_FIRST + COLS; col = col + 1) begin : g_cmp_col
         for (offset = 0; offset < EARLIER; offset = offset + 1) begin : g_cmp
           if (pair_needed(col, offset)) begin : g_pair
-            localparam integer LATER = row * COLS + col - WIN_FIRST;
             localparam integer EARLY_ROW = row + offset_row(offset);
-            localparam integer EARLY_COL = col + offset_col(offset) - WIN_FIRST;
-            wire [KEY_W-1:0] later_key;
-            wire [KEY_W-1:0] early_key;
-            if (EARLY_ROW >= 0) begin : g_within
-              localparam integer EARLY = EARLY_ROW * COLS + EARLY_COL;
-              assign later_key = {last_sum_reg[LATER*SUM_W+:SUM_W], last_et_reg[LATER*ET_W+:ET_W]};
-              assign early_key = {last_sum_reg[EARLY*SUM_W+:SUM_W], last_et_reg[EARLY*ET_W+:ET_W]};
-            end else begin : g_across
-              localparam integer EARLY = (EARLY_ROW + ROWS) * COLS + EARLY_COL;
-              assign later_key = {s_sum[LATER*SUM_W+:SUM_W], s_center_et[LATER*ET_W+:ET_W]};
-              assign early_key = {last_sum_reg[EARLY*SUM_W+:SUM_W], last_et_reg[EARLY*ET_W+:ET_W]};
-            end
-            assign cmp_next[pair_index(row, col, offset)] = ~key_below(early_key, later_key);
+            localparam integer LATER_SPAN = EARLY_ROW >= 0 ? row : row + ROWS;
+            localparam integer EARLY_SPAN = EARLY_ROW >= 0 ? EARLY_ROW : EARLY_ROW + ROWS;
+            localparam integer LATER = LATER_SPAN * COLS + col - WIN_FIRST;
+            localparam integer EARLY = EARLY_SPAN * COLS + col + offset_col(offset) - WIN_FIRST;
+            assign cmp_next[pair_index(
+                row, col, offset
+            )] = ~key_below(
+                span_key[EARLY*KEY_W+:KEY_W], span_key[LATER*KEY_W+:KEY_W]
+            );
           end
         end
       end
     end
   endgenerate
 
-  // Register comparisons and seeds around the decided group
+  // Register comparisons, seeds and outputs of the decided group
   always @(posedge clk) begin
     cmp_reg <= cmp_next;
     cross_reg <= {
       cmp_reg[ROW_PAIRS+offset_base(7)+:CROSS-CROSS_ROW_0], cmp_reg[offset_base(2)+:CROSS_ROW_0]
     };
-    seed_cur_reg <= last_seed_reg;
-    seed_below_reg <= s_seed[0+:TAIL];
+    seed_cur_reg <= {s_seed[0+:TAIL], last_seed_reg};
+    seed_below_reg <= s_seed[TAIL+:TAIL];
     seed_above_reg <= seed_cur_reg[(ROWS-REACH)*COLS+:TAIL];
-    core_sum_reg <= last_core_sum;
-    core_hsat_reg <= last_hsat_reg;
-    core_hbad_reg <= last_hbad_reg;
+    core_sum_reg <= {arriving_core_sum[0+:REACH*CORE_COLS*SUM_W], last_core_sum_reg};
+    core_hsat_reg <= {arriving_core_hsat[0+:REACH*CORE_COLS], last_hsat_reg};
+    core_hbad_reg <= {arriving_core_hbad[0+:REACH*CORE_COLS], last_hbad_reg};
   end
 
   // Decide each core position against its 24 neighbours

@@ -292,6 +292,10 @@ module tb_lmax;
   endtask
 
   // Drive one input slot
+  // Slots 1 to 11 carry window groups -1 to 9, window group g holding
+  // centre rows 4g+2 to 4g+5. Rows outside 0 to 39 carry seed and central
+  // ET zero with random sums and flags, and in a crossing with garbage
+  // random seeds and ET too, so that a unit reading them as rows is caught.
   // Each vector is built whole and assigned once, because Verilator loses
   // some nonblocking writes to indexed parts of a vector inside a loop.
   task automatic drive_slot(input logic valid, input int slot, input logic [11:0] xnum,
@@ -305,8 +309,8 @@ module tb_lmax;
     logic gvalid;
     int group;
     tok = '0;
-    gvalid = valid && slot >= 1 && slot <= 10;
-    group = slot - 1;
+    gvalid = valid && slot >= 1 && slot <= 11;
+    group = slot - 2;
     tok[`SFJ_TOK_VALID] = valid;
     tok[`SFJ_TOK_FIRST] = valid && slot == 0;
     tok[`SFJ_TOK_SWAP] = valid && swap;
@@ -326,16 +330,25 @@ module tb_lmax;
       for (int k = 0; k < 4; k++)
       for (int c = WIN_FIRST; c < WIN_FIRST + WIN_COLS; c++) begin
         int index = s * WINDOWS + k * WIN_COLS + (c - WIN_FIRST);
-        int r = 4 * group + k;
-        sum[index*SUM_W+:SUM_W] = win_sum[s][r][c];
-        hsat[index] = has_sat[s][r][c];
-        hbad[index] = has_bad[s][r][c];
-        seed[index] = seed_pass[s][r][c];
-        if (s == 0) et[index*ET_W+:ET_W] = center_et[r][c];
+        int window = k * WIN_COLS + (c - WIN_FIRST);
+        int r = 4 * group + 2 + k;
+        if (r >= 0 && r < ROWS) begin
+          sum[index*SUM_W+:SUM_W] = win_sum[s][r][c];
+          hsat[index] = has_sat[s][r][c];
+          hbad[index] = has_bad[s][r][c];
+          seed[index] = seed_pass[s][r][c];
+          if (s == 0) et[window*ET_W+:ET_W] = center_et[r][c];
+        end else begin
+          sum[index*SUM_W+:SUM_W] = SUM_W'(rnd32());
+          hsat[index] = rbit();
+          hbad[index] = rbit();
+          seed[index] = garbage && rbit();
+          if (s == 0 && garbage) et[window*ET_W+:ET_W] = ET_W'(rnd32());
+        end
       end
     end else if (garbage) begin
-      // Data beside a token without gvalid is not a row group, so it is
-      // random here to catch a unit that reads it as rows 40 to 43.
+      // Data beside a token without gvalid is not a window group, so it is
+      // random here to catch a unit that reads it as rows.
       for (int i = 0; i < SIZES * WINDOWS; i++) begin
         sum[i*SUM_W+:SUM_W] = SUM_W'(rnd32());
         hsat[i] = rbit();
