@@ -618,6 +618,8 @@ Point                                             Reached when                  
 ``sfj_lmax_cov`` ``c_row_last``                   A candidate in η row 39                                                                                                                  ``lone_tower``
 ``sfj_lmax_cov`` ``c_col_first``                  A candidate in core column 6                                                                                                             ``lone_tower``
 ``sfj_lmax_cov`` ``c_col_last``                   A candidate in core column 21                                                                                                            ``lone_tower``
+``sfj_lmax_cov`` ``c_eta_band_top``               A candidate in rows 0 to 5, the top η edge band of the tallest window (H = 6)                                                            ``tall_eta_edge``
+``sfj_lmax_cov`` ``c_eta_band_bottom``            A candidate in rows 34 to 39, the bottom η edge band of the tallest window                                                               ``tall_eta_edge``
 ``sfj_pu_cov`` ``c_clamp_above``                  A window with a non-zero sum leaves the pileup unit with ET_sub 0, and its pileup is above W * 2^14                                      ``pileup_above``, ``maxima_edges``
 ``sfj_pu_cov`` ``c_clamp_equal``                  The same with a pileup of exactly W * 2^14                                                                                               ``maxima_edges``
 ``sfj_cal_cov`` ``c_et_bin0``                     ET bin 0 selected from the active edges                                                                                                  ``lone_tower``

@@ -75,7 +75,8 @@ module lmax_order_fv #(
 
   // Follow the timing frame at the unit input
   // A crossing is 12 tokens in consecutive clocks with slots 0 to 11 and
-  // one crossing number, and slots 1 to 10 carry groups 0 to 9. Between
+  // one crossing number, and slots 1 to 11 carry window groups -1 to 9
+  // (window group -1 as 4'hF). Between
   // crossings any number of clocks carry no valid token. After a reset the
   // next valid token starts a crossing.
   wire valid = s_tok[`SFJ_TOK_VALID];
@@ -107,8 +108,8 @@ module lmax_order_fv #(
         assume (first && (slot == 4'd0));
       end
       if (valid) begin
-        assume (gvalid == ((slot >= 4'd1) && (slot <= 4'd10)));
-        if (gvalid) assume (group == slot - 4'd1);
+        assume (gvalid == ((slot >= 4'd1) && (slot <= 4'd11)));
+        if (gvalid) assume (group == slot - 4'd2);
       end else begin
         assume (!gvalid);
       end
@@ -116,20 +117,23 @@ module lmax_order_fv #(
   end
 
   // Delay tags, keys and seeds of size 0
-  // Entry i holds the input of i+1 clocks ago, so at the output entries
-  // LAG, LAG-1 and LAG-2 hold the group above, the decided group and the
-  // group below. Reset clears the tags. The lines are packed so that Yosys
+  // Entry i holds the input of i+1 clocks ago, so at the output entry LATE
+  // holds window group j and entry EARLY window group j-1 of the decided
+  // row group j. Reset clears the tags. The lines are packed so that Yosys
   // keeps them as registers, not as memories with thousands of read ports.
+  localparam int EARLY = LAG - 1;
+  localparam int LATE = LAG - 2;
+
   wire [TAG_W-1:0] tag = {gvalid, group, xnum};
-  logic [LAG:0][TAG_W-1:0] tag_line;
-  logic [LAG:0][WINDOWS*KEY_W-1:0] key_line;
-  logic [LAG:0][WINDOWS-1:0] seed_line;
+  logic [LAG-1:0][TAG_W-1:0] tag_line;
+  logic [LAG-1:0][WINDOWS*KEY_W-1:0] key_line;
+  logic [LAG-1:0][WINDOWS-1:0] seed_line;
 
   always_ff @(posedge clk) begin
     tag_line[0]  <= rst_n ? tag : '0;
     key_line[0]  <= keys;
     seed_line[0] <= s_seed[0+:WINDOWS];
-    for (int i = 1; i <= LAG; i++) begin
+    for (int i = 1; i < LAG; i++) begin
       tag_line[i]  <= rst_n ? tag_line[i-1] : '0;
       key_line[i]  <= key_line[i-1];
       seed_line[i] <= seed_line[i-1];
@@ -137,11 +141,16 @@ module lmax_order_fv #(
   end
 
   // Apply the rule of the local maximum
-  // Rows 0 and 1 of the group below exist unless the decided group is the
-  // last, rows 2 and 3 of the group above unless it is group 0.
-  wire [TAG_W-1:0] tag_now = tag_line[LAG-1];
-  wire decided = tag_now[TAG_W-1];
+  // Row group j is decided when window groups j-1 and j of one crossing
+  // arrived in consecutive clocks. Its rows 0 to 3 are span rows 2 to 5 of
+  // the two window groups, and its neighbours lie in span rows 0 to 7. Rows
+  // above group 0 and below group 9 do not exist, whatever their inputs.
+  wire [TAG_W-1:0] tag_now = tag_line[LATE];
+  wire [TAG_W-1:0] tag_held = tag_line[EARLY];
   wire [3:0] group_now = tag_now[XNUM_W+:4];
+  wire decided = tag_now[TAG_W-1] && tag_held[TAG_W-1] &&
+      (tag_now[XNUM_W-1:0] == tag_held[XNUM_W-1:0]) &&
+      (group_now == tag_held[XNUM_W+:4] + 4'd1) && (group_now <= LAST_GROUP);
   wire has_above = group_now != 4'd0;
   wire has_below = group_now != LAST_GROUP;
 
@@ -150,22 +159,25 @@ module lmax_order_fv #(
   for (genvar row = 0; row < ROWS; row++) begin : g_row
     for (genvar col = CORE_FIRST; col <= CORE_LAST; col++) begin : g_col
       localparam int POS = row * CORE_COLS + col - CORE_FIRST;
-      localparam int WIN = row * WIN_COLS + col - WIN_FIRST;
-      wire [KEY_W-1:0] centre = key_line[LAG-1][WIN*KEY_W+:KEY_W];
+      localparam int SPAN = row + REACH;
+      localparam int WIN = (SPAN % ROWS) * WIN_COLS + col - WIN_FIRST;
+      localparam int LINE = SPAN < ROWS ? EARLY : LATE;
+      wire [KEY_W-1:0] centre = key_line[LINE][WIN*KEY_W+:KEY_W];
       wire [SIDE*SIDE-1:0] allowed;
 
       for (genvar row_step = -REACH; row_step <= REACH; row_step++) begin : g_dr
         for (genvar col_step = -REACH; col_step <= REACH; col_step++) begin : g_dc
           localparam int BIT = (row_step + REACH) * SIDE + col_step + REACH;
           localparam int NROW = row + row_step;
-          localparam int NWIN = ((NROW + ROWS) % ROWS) * WIN_COLS + col + col_step - WIN_FIRST;
-          localparam int LINE = NROW < 0 ? LAG : NROW >= ROWS ? LAG - 2 : LAG - 1;
-          wire [KEY_W-1:0] other = key_line[LINE][NWIN*KEY_W+:KEY_W];
-          wire other_seed = seed_line[LINE][NWIN];
+          localparam int NSPAN = NROW + REACH;
+          localparam int NWIN = (NSPAN % ROWS) * WIN_COLS + col + col_step - WIN_FIRST;
+          localparam int NLINE = NSPAN < ROWS ? EARLY : LATE;
+          wire [KEY_W-1:0] other = key_line[NLINE][NWIN*KEY_W+:KEY_W];
+          wire other_seed = seed_line[NLINE][NWIN];
           wire other_exists = NROW < 0 ? has_above : NROW >= ROWS ? has_below : 1'b1;
 
           if ((row_step == 0) && (col_step == 0)) begin : g_centre
-            assign allowed[BIT] = seed_line[LAG-1][WIN];
+            assign allowed[BIT] = seed_line[LINE][WIN];
           end else if ((row_step < 0) || ((row_step == 0) && (col_step < 0))) begin : g_earlier
             assign allowed[BIT] = !other_exists || !other_seed || (centre > other);
           end else begin : g_later
@@ -201,11 +213,11 @@ module lmax_order_fv #(
   // put a candidate beside a seed-passing neighbour whose key equals the
   // centre's above the named part and differs inside it.
   localparam int PART_W = 7;
-  localparam int CENTRE = 1 * WIN_COLS + 8 - WIN_FIRST;
+  localparam int CENTRE = (1 + REACH) * WIN_COLS + 8 - WIN_FIRST;
   localparam int BESIDE = CENTRE - 1;
-  wire [KEY_W-1:0] centre_key = key_line[LAG-1][CENTRE*KEY_W+:KEY_W];
-  wire [KEY_W-1:0] beside_key = key_line[LAG-1][BESIDE*KEY_W+:KEY_W];
-  wire beside_seed = seed_line[LAG-1][BESIDE];
+  wire [KEY_W-1:0] centre_key = key_line[EARLY][CENTRE*KEY_W+:KEY_W];
+  wire [KEY_W-1:0] beside_key = key_line[EARLY][BESIDE*KEY_W+:KEY_W];
+  wire beside_seed = seed_line[EARLY][BESIDE];
   wire centre_cand = m_cand[1*CORE_COLS+8-CORE_FIRST];
 
   for (genvar part = 0; part < 4; part++) begin : g_part

@@ -59,7 +59,8 @@ module lmax_spacing_fv #(
 
   // Follow the timing frame at the unit input
   // A crossing is 12 tokens in consecutive clocks with slots 0 to 11 and
-  // one crossing number, and slots 1 to 10 carry groups 0 to 9. Between
+  // one crossing number, and slots 1 to 11 carry window groups -1 to 9
+  // (window group -1 as 4'hF). Between
   // crossings any number of clocks carry no valid token. After a reset the
   // next valid token starts a crossing. The crossing number of a new
   // crossing is free, so crossings may repeat or skip numbers.
@@ -92,8 +93,8 @@ module lmax_spacing_fv #(
         assume (first && (slot == 4'd0));
       end
       if (valid) begin
-        assume (gvalid == ((slot >= 4'd1) && (slot <= 4'd10)));
-        if (gvalid) assume (group == slot - 4'd1);
+        assume (gvalid == ((slot >= 4'd1) && (slot <= 4'd11)));
+        if (gvalid) assume (group == slot - 4'd2);
       end else begin
         assume (!gvalid);
       end
@@ -101,8 +102,9 @@ module lmax_spacing_fv #(
   end
 
   // Delay gvalid, group and crossing number of the input tokens
-  // A group entering in clock t leaves in t+3, so the output of clock t
-  // belongs to the token at the input in t-3. Reset clears the line.
+  // Row group j leaves two clocks after window group j entered, so the
+  // output of clock t belongs to the tokens at the input in t-2 and t-3.
+  // Reset clears the line.
   wire [TAG_W-1:0] tag = {gvalid, group, xnum};
   logic [TAG_W-1:0] tag_line[LINE];
   logic [CORE-1:0] cand_line[LAG];
@@ -114,15 +116,18 @@ module lmax_spacing_fv #(
     for (int i = 1; i < LAG; i++) cand_line[i] <= cand_line[i-1];
   end
 
-  // Link group j+1 to group j of the same crossing
-  function automatic logic follows(input logic [TAG_W-1:0] later, input logic [TAG_W-1:0] earlier);
-    return later[TAG_W-1] && earlier[TAG_W-1] && (later[XNUM_W-1:0] == earlier[XNUM_W-1:0]) &&
-        (later[XNUM_W+:4] == earlier[XNUM_W+:4] + 4'd1);
+  // Find the row group decided from the window groups of entries i and i+1
+  // Window group -1 is 4'hF, so the 4-bit sum links it to window group 0.
+  function automatic logic decided_at(input int i);
+    return tag_line[i][TAG_W-1] && tag_line[i+1][TAG_W-1] &&
+        (tag_line[i][XNUM_W-1:0] == tag_line[i+1][XNUM_W-1:0]) &&
+        (tag_line[i][XNUM_W+:4] == tag_line[i+1][XNUM_W+:4] + 4'd1) &&
+        (tag_line[i][XNUM_W+:4] <= 4'(`SFJ_GROUPS - 1));
   endfunction
 
   wire [CORE-1:0] cand = m_cand[0+:CORE];
   wire [CORE-1:0] cand_last = cand_line[0];
-  wire linked = follows(tag_line[LAG-1], tag_line[LAG]);
+  wire linked = decided_at(LAG - 2) && decided_at(LAG - 1);
 
   // Find candidates of one group within 2 rows and 2 columns
   logic [CORE-1:0] crowded;
@@ -181,9 +186,9 @@ module lmax_spacing_fv #(
   // restart at a new crossing allows.
   wire [COLS-1:0] row_first = cand[0+:COLS];
   wire [COLS-1:0] row_last_before = cand_line[LAG-1][(ROWS-1)*COLS+:COLS];
-  wire [TAG_W-1:0] tag_now = tag_line[LAG-1];
-  wire [TAG_W-1:0] tag_before = tag_line[LINE-1];
-  wire back_to_back = tag_now[TAG_W-1] && (tag_now[XNUM_W+:4] == 4'd0) && tag_before[TAG_W-1] &&
+  wire [TAG_W-1:0] tag_now = tag_line[LAG-2];
+  wire [TAG_W-1:0] tag_before = tag_line[LAG+1];
+  wire back_to_back = decided_at(LAG - 2) && (tag_now[XNUM_W+:4] == 4'd0) && decided_at(LAG + 1) &&
       (tag_before[XNUM_W+:4] == 4'd9);
 
   always_comb begin
