@@ -83,11 +83,15 @@ Local maxima
 ------------
 
 The testbench sends whole crossings of window sums, flags, central ET and
-seed bits, group j in slot j+1 with the token, and expects group j in slot
-j+2 two clocks later. Beside a token without ``gvalid`` it sends random data
-in about half of the crossings, so a unit that reads it as rows 40 to 43 or
-as rows of the previous crossing fails. Crossings come back to back or with
-a few idle clocks. The kinds of crossing are:
+seed bits as window groups: window group g (centre rows 4g+2 to 4g+5) rides
+slot g+2 with the token, so slots 1 to 11 carry window groups -1 to 9. It
+expects row group j in slot j+2 two clocks later. Rows -2, -1, 40 and 41
+carry random sums and flags with seed bits and central ET zero. In about
+half of the crossings their seed bits and central ET are random too, and
+random data rides beside every token without ``gvalid``, so a unit that
+reads those rows as neighbours or reads the data of the previous crossing
+fails. Crossings come back to back or with a few idle clocks. The kinds of
+crossing are:
 
 * jets over noise, with bad towers and saturated towers;
 * lone towers, one of 1023 at row 20, column 12, and some in rows 0, 1, 38

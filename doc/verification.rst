@@ -855,7 +855,13 @@ simulation, in ``sfj_merge_sort_chk``.
 
 The run times in the tables come from one run of ``make formal JOBS=2``,
 which passed all 23 proofs and 11 test bugs in 1,693 s, with 2,578 s of
-processor time, on 8 cores at a load of 8 to 20. The runner prints the
+processor time, on 8 cores at a load of 8 to 20. The local maxima rows
+were measured before ``sfj_lmax`` took window groups. On the present unit,
+``dv/formal/run_formal.py --jobs 2`` with the six lmax proofs and their
+four test bugs passed all ten in about 6 minutes at a load of 10 to 18:
+``lmax_spacing`` 46 s (39 s), ``lmax_spacing_reach`` 93 s (78 s), the
+four ``lmax_order`` rows 52 to 62 s (42 to 52 s), and the test bugs 54 to
+82 s (32 to 43 s). The runner prints the
 processor time of SymbiYosys and every process that it started beside the
 wall time, and the tables give it in parentheses, because it depends less
 on the load. A k-induction proof runs its base case and its induction side
@@ -976,22 +982,24 @@ reset:
   the clock before, no candidate in rows 0 and 1 lies within 2 rows and 2
   columns of a candidate in rows 2 and 3 of group j.
 
-The link between two groups is taken from the input tokens three and four
-clocks earlier (gvalid set in both, the same crossing number, groups j and
-j+1), not from ``m_tok``. The token at the input is assumed to follow the
-unit timing of :doc:`microarchitecture` (Token):
+The link between two row groups is taken from the input tokens two, three
+and four clocks earlier (window groups j-1, j and j+1 with gvalid set, in
+consecutive clocks of one crossing), not from ``m_tok``. The token at the
+input is assumed to follow the unit timing of :doc:`microarchitecture`
+(Token):
 
 * a crossing is 12 valid tokens in consecutive clocks, with slots 0 to 11,
   ``first`` set in slot 0 only, and one crossing number;
-* slots 1 to 10 carry gvalid and groups 0 to 9, and no other token carries
-  gvalid;
+* slots 1 to 11 carry gvalid and window groups -1 to 9 (window group -1 as
+  ``4'hF``), and no other token carries gvalid;
 * between crossings, any number of clocks carry no valid token;
 * after a reset, the next valid token is slot 0 of a crossing.
 
 The crossing number of each new crossing is free, so crossings may follow at
 once, after a gap, or with a repeated number, as after a resync or with a
-short orbit. The other token fields are free. The k-induction closes at step
-4, so the proof is unbounded.
+short orbit. The other token fields are free. The inputs of rows -2, -1, 40
+and 41 are free too, seed bits included. The k-induction closes at step
+5, so the proof is unbounded.
 
 Note that both decisions on a pair of positions read one comparison bit, so
 the spacing holds whatever that bit computes, and the proof shows nothing
@@ -1010,16 +1018,19 @@ assumptions leave both boundaries open to the proof.
 
 ``lmax_order`` proves which key wins. Through the ports of ``sfj_lmax``,
 with the token assumptions of ``lmax_spacing`` and free window sums of size
-0, central ETs, seeds and ``rst_n``, the harness keeps the inputs of the
-group above, the decided group and the group below and applies the rule of
+0, central ETs, seeds and ``rst_n``, the harness keeps the inputs of window
+groups j-1 and j, which hold row group j and every neighbour of it, and
+applies the rule of
 :doc:`interface` (Local maxima) with plain comparisons (``>``, ``>=``) on
 the whole key {W, central ET}. A core position of a decided group must be a
 candidate exactly when it passes the seed, its key is greater than that of
 every earlier seed-passing neighbour and at least equal to that of every
-later one. The rows above group 0 and below group 9 do not exist, which the
-harness takes from the group number, not from the unit's link. When no
-group is decided, the output must be empty. The check holds in every clock
-after the first reset.
+later one. Row group j is decided when window groups j-1 and j of one
+crossing arrived in consecutive clocks and j is 0 to 9. The rows above group
+0 and below group 9 do not exist, which the harness takes from the group
+number, not from the unit's link, and their inputs are free. When no group
+is decided, the output must be empty. The check holds in every clock after
+the first reset.
 
 The unit compares the key in four parts of 7, 7, 7 and 6 bits, counted from
 the ET end, and passes the borrow up through equal parts. The proof holds
@@ -1127,11 +1138,10 @@ these differences:
   clock after the first reset. The spacing checks of ``sfj_lmax_chk.sv``
   stay as they are and link groups by ``m_tok`` instead;
 * the order twin (``a_proof_order``) compares the full keys of every size
-  and takes no token assumption. It checks a decided group only when the
-  groups beside it are the groups before and after it in its own crossing
-  and the next token belongs to that crossing, as the timing frame
-  guarantees, and otherwise checks only that a slot without a decided group
-  holds no candidate.
+  and takes no token assumption. A row group is decided when window groups
+  j-1 and j of one crossing arrived in consecutive valid clocks with j from
+  0 to 9, and then every position is checked. In every other clock the
+  output must hold no candidate.
 
 ``dv/formal/twin_bugs.tsv`` lists deliberate test bugs for the twins, each
 applied to a copy of the RTL with a test that must fail on the twin's
