@@ -114,6 +114,27 @@ Scenarios and their named seeds:
   mht_table_readback  49  every MHT_COS and MHT_SIN word written with all
                           strobes and a distinct value, most with bits 31:12
                           set, then every word read back
+  tall_random     80  random half heights, every legal value of every size,
+                      swapped at the markers of 12-crossing orbits, under
+                      sparse, physics-like and dense crossings (K, default 192)
+  tall_eta_edge   81  jets on rows 0 to 6 and 33 to 39 at every half height
+                      of every size, reported beside an empty row beyond the
+                      window and lost to the inward neighbour when that row
+                      holds energy, review finding 19
+  tall_saturated  82  H 6 windows of every size full of saturated and of bad
+                      towers, 64 of each in a window, flag towers 6 and 7
+                      rows from a jet
+  tall_swap       83  half heights swapped at three markers under traffic,
+                      dense crossings in the last crossing of each orbit and
+                      in crossing 0
+  tall_writes     84  WIN_HEIGHT writes with a field out of range, partial
+                      strobes and writes in the swap busy window, each read
+                      back, then a legal set swapped in
+  tall_reset      85  reset in traffic under half heights (6, 5, 4), reads in
+                      the first clock after it, square windows after the relock
+  full_occupancy_tall 86  as full_occupancy with every size at H 6 (K)
+  accuracy_tall   87  as accuracy with every size at H 6 and jets long in
+                      eta (K)
 """
 
 import argparse
@@ -141,6 +162,7 @@ LATENCY = 0x0018
 MARKER_ERRORS = 0x001C
 NOISE_THR = 0x0040
 PU_CAP = 0x0044
+WIN_HEIGHT = 0x0064
 SWAP_REQ, RESYNC, LAT_CLEAR, CNT_CLEAR = 1, 2, 4, 8
 
 
@@ -2513,6 +2535,567 @@ def scenario_mht_table_readback(sc, crossings):
         raise ValueError("mht_table_readback: reads do not fit")
 
 
+# Elongated windows
+
+SIZES = sfj_model.SIZES
+HALF = sfj_model.HALF
+SQUARE_HEIGHTS = (2, 3, 4)
+TALLEST_HEIGHTS = (6, 6, 6)
+LEGAL_HEIGHTS = [range(h, 7) for h in SQUARE_HEIGHTS]
+# Five sets hold every legal value of every size, the sizes out of step
+EDGE_HEIGHT_SETS = [(6, 4, 5), (3, 6, 6), (5, 5, 4), (4, 3, 6), (2, 3, 4)]
+EDGE_COLUMNS = (7, 18)
+EDGE_SEED = 20
+EDGE_JET = 60
+EDGE_NEIGHBOUR = 30
+EDGE_ROW_ET = 3
+# Cases placed by the last tall scenario, confirmed in the model's candidates
+TALL_INTENT = []
+
+
+def win_height(heights):
+    """WIN_HEIGHT value of three half heights, size 0 first."""
+    return heights[0] | heights[1] << 4 | heights[2] << 8
+
+
+def height_pairs(heights):
+    return [(WIN_HEIGHT, win_height(heights))]
+
+
+def swap_in(sc, pairs, first_slot, marker_slot):
+    """Write pairs from first_slot on, request a swap and enable it at the marker of marker_slot."""
+    clock = sc.writes(sc.clock(first_slot), pairs)
+    clock = sc.write(sc.free(clock), CTRL, SWAP_REQ)
+    clock = sc.read(sc.free(clock), WIN_HEIGHT)
+    if clock + 2 > sc.clock(marker_slot):
+        raise ValueError(f"{sc.name}: the swap does not fit before slot {marker_slot}")
+    sc.swen(marker_slot - 1, 1)
+    sc.swen(marker_slot + 1, 0)
+
+
+def height_plan(rng, orbits):
+    """A height set per orbit, every legal value of every size among them."""
+    columns = []
+    for values in LEGAL_HEIGHTS:
+        plan = (list(values) * orbits)[:orbits]
+        rng.shuffle(plan)
+        columns.append(plan)
+    return [tuple(int(column[n]) for column in columns) for n in range(orbits)]
+
+
+def elongated_jet(et, rng, row, col, energy, sigma_row, sigma_col):
+    rows = np.arange(ROWS)[:, None]
+    cols = np.arange(LANES)[None, :]
+    shape = np.exp(-((rows - row) ** 2) / (2 * sigma_row ** 2) - ((cols - col) ** 2) / (2 * sigma_col ** 2))
+    et += np.rint(energy * shape / shape.sum()).astype(np.int64)
+
+
+def tall_physics(rng, kind):
+    """Tower words of one crossing: sparse, physics-like or dense, with jets long in eta."""
+    if kind == "sparse":
+        et = pileup(rng, 0.1)
+        for _ in range(rng.integers(1, 5)):
+            compact_jet(et, int(rng.integers(0, ROWS)), int(rng.integers(4, 24)), int(rng.integers(30, 1024)),
+                        int(rng.integers(0, 60)))
+        return pack(et, rng, bad_rate=0.001)
+    words = random_physics(rng, busy=kind == "dense")
+    et = np.zeros((ROWS, LANES), np.int64)
+    for _ in range(rng.integers(1, 4 if kind == "physics" else 9)):
+        elongated_jet(et, rng, rng.uniform(0, 39), rng.uniform(5, 22), rng.uniform(50, 1200), rng.uniform(1.5, 3.5),
+                      rng.uniform(0.5, 1.2))
+    return np.minimum((words & 0x3FF) + et, 1023) | (words & 0xC00)
+
+
+def tall_sums(values, h, height):
+    """Sums over every window of half width h and half height height, clipped at the edges."""
+    padded = np.zeros((ROWS + 2 * height, LANES + 2 * h), np.int64)
+    padded[height : height + ROWS, h : h + LANES] = values
+    area = np.zeros((ROWS + 2 * height + 1, LANES + 2 * h + 1), np.int64)
+    area[1:, 1:] = padded.cumsum(axis=0).cumsum(axis=1)
+    rows, cols = 2 * height + 1, 2 * h + 1
+    return area[rows:, cols:] - area[:-rows, cols:] - area[rows:, :-cols] + area[:-rows, :-cols]
+
+
+def scenario_tall_random(sc, crossings):
+    orbit = 12
+    orbits = max(6, (crossings or 192) // orbit)
+    probe = np.random.default_rng(0)
+    lock = slots_for([(ORBIT_LEN, orbit)] + random_config(probe) + height_pairs(SQUARE_HEIGHTS))
+    sc.__init__(sc.name, SEEDS["tall_random"], lock + orbits * orbit + 2)
+    rng = sc.rng
+    plan = height_plan(rng, orbits)
+    configure_at_lock(sc, [(ORBIT_LEN, orbit)] + random_config(rng) + height_pairs(plan[0]), lock)
+    sc.swen(lock + 1, 0)
+    sc.mark(lock)
+    sc.number(lock, orbit)
+    kinds = ("sparse", "physics", "dense")
+    for k in range(lock, sc.slots):
+        sc.set_towers(k, tall_physics(rng, kinds[(k - lock) % 3]))
+
+    # Swap a new height set, pileup cap, noise and seeds in at every marker
+    for n in range(1, orbits):
+        marker = lock + n * orbit
+        sc.mark(marker)
+        pairs = height_pairs(plan[n]) + [(PU_CAP, int(rng.integers(0, 30))), (NOISE_THR, int(rng.integers(0, 3)))]
+        pairs += [(SEED_THR(s), int(rng.integers(5, 40))) for s in range(3)]
+        swap_in(sc, pairs, marker - orbit + 5, marker)
+        sc.note(marker, f"half heights {plan[n]} swapped in")
+    sc.mark(lock + orbits * orbit)
+    sc.read(sc.free(sc.clock(lock + orbits * orbit, 2)), LATENCY)
+
+
+def edge_cases(heights):
+    """Crossings of edge-band jets for one height set, with the cases each one holds.
+
+    Each case is (kind, size, half height, row, column, inward row), kind
+    "reported" or "lost".
+    """
+    crossings = []
+
+    # A jet beside a seed-passing inward neighbour and nothing else: reported at every size
+    tops = list(range(0, 7))
+    bottoms = list(range(ROWS - 1, ROWS - 8, -1))
+    for first in range(0, 7, 2):
+        et = empty()
+        cases = []
+        places = [(row, +1) for row in tops[first : first + 2]] + [(row, -1) for row in bottoms[first : first + 2]]
+        for n, (row, inward) in enumerate(places):
+            col = EDGE_COLUMNS[n % 2]
+            et[row, col] = EDGE_JET
+            et[row + inward, col] = EDGE_NEIGHBOUR
+            for s in range(SIZES):
+                cases.append(("reported", s, heights[s], row, col, row + inward))
+        text = ", ".join(f"({row},{EDGE_COLUMNS[n % 2]})" for n, (row, _) in enumerate(places))
+        crossings.append((et, f"jets of {EDGE_JET} at {text} beside an inward neighbour of {EDGE_NEIGHBOUR}, "
+                              "the row beyond every window empty", cases))
+
+    # The same pair with one row of energy just beyond the window of one size: lost at that size
+    tops, bottoms = [], []
+    for s in range(SIZES):
+        height = heights[s]
+        tops += [(s, row) for row in range(height)]
+        bottoms += [(s, row) for row in range(ROWS - height, ROWS)]
+    for first in range(0, len(tops), 2):
+        et = empty()
+        cases = []
+        places = [(s, row, +1) for s, row in tops[first : first + 2]]
+        places += [(s, row, -1) for s, row in bottoms[first : first + 2]]
+        texts = []
+        for n, (s, row, inward) in enumerate(places):
+            col = EDGE_COLUMNS[n % 2]
+            h = HALF[s]
+            beyond = row + inward * (heights[s] + 1)
+            et[row, col] = EDGE_JET
+            et[row + inward, col] = EDGE_NEIGHBOUR
+            et[beyond, col - h : col + h + 1] = EDGE_ROW_ET
+            cases.append(("lost", s, heights[s], row, col, row + inward))
+            texts.append(f"({row},{col}) size {s} row {beyond}")
+        crossings.append((et, "jets lost to their inward neighbour, energy on the row beyond: " + ", ".join(texts),
+                          cases))
+
+    # Design review finding 19: neighbours of ET 2 fail the seed of 20 and impose nothing
+    if heights[0] == 6:
+        et = np.full((ROWS, LANES), 2, np.int64)
+        et[2, 10] = 100
+        crossings.append((et, "finding 19: tower of 100 at (2,10) over towers of 2, size 0 at H 6",
+                          [("reported", 0, 6, 2, 10, 3)]))
+    return crossings
+
+
+def scenario_tall_eta_edge(sc, crossings):
+    orbit = 16
+    sets = EDGE_HEIGHT_SETS
+    pairs = [(ORBIT_LEN, orbit), (NOISE_THR, 1)] + [(SEED_THR(s), EDGE_SEED) for s in range(SIZES)]
+    pairs += height_pairs(sets[0])
+    lock = slots_for(pairs)
+    sc.__init__(sc.name, SEEDS["tall_eta_edge"], lock + len(sets) * orbit + 2)
+    configure_at_lock(sc, pairs, lock)
+    sc.swen(lock + 1, 0)
+    sc.mark(lock)
+    sc.number(lock, orbit)
+    TALL_INTENT.clear()
+    for n, heights in enumerate(sets):
+        first = lock + n * orbit
+        if n:
+            sc.mark(first)
+            swap_in(sc, height_pairs(heights), first - orbit + 5, first)
+        sc.note(first, f"half heights {heights}")
+        placed = edge_cases(heights)
+        if len(placed) > orbit:
+            raise ValueError(f"tall_eta_edge: {len(placed)} crossings do not fit in an orbit")
+        for k, (et, text, cases) in enumerate(placed):
+            sc.set_towers(first + k, pack(et))
+            sc.note(first + k, text)
+            TALL_INTENT.extend((sc.clock(first + k),) + case for case in cases)
+    sc.mark(lock + len(sets) * orbit)
+
+
+SATURATED_EDGE_COEF = (100, 70, 50)
+
+
+def window_towers(s):
+    return (2 * HALF[s] + 1) * (2 * TALLEST_HEIGHTS[s] + 1)
+
+
+def saturated_config():
+    """Edges on both sides of the full-window sums of 1023 and 1000, a coefficient of its own per bin."""
+    pairs = height_pairs(TALLEST_HEIGHTS)
+    for s in range(SIZES):
+        full, bad = 1023 * window_towers(s), 1000 * window_towers(s)
+        edges = [bad - 1, bad, bad + 1, full - 1, full, full + 1, 0x1FFFF]
+        pairs += [(ET_EDGE(s, e), edges[e]) for e in range(7)]
+        pairs += [(COEF(s, eta, b), SATURATED_EDGE_COEF[s] + 2 * b) for eta in range(10) for b in range(8)]
+    return pairs
+
+
+def window_block(et, s, row, col, value, count=None):
+    """Fill the H 6 window of size s at (row, col) row by row, count towers or all of them."""
+    h, height = HALF[s], TALLEST_HEIGHTS[s]
+    cells = [(r, c) for r in range(row - height, row + height + 1) for c in range(col - h, col + h + 1)]
+    for r, c in cells[: len(cells) if count is None else count]:
+        et[r, c] = value
+
+
+def scenario_tall_saturated(sc, crossings):
+    cases = []
+    for s in range(SIZES):
+        et = empty()
+        window_block(et, s, 20, 13, 1023)
+        cases.append((et, f"the H 6 window of size {s} at (20,13) full of saturated towers"))
+    for s in range(SIZES):
+        et = empty()
+        window_block(et, s, 20, 13, 0x400 | 1000)
+        cases.append((et, f"the H 6 window of size {s} at (20,13) full of bad towers of 1000"))
+    et = empty()
+    window_block(et, 2, 20, 13, 0x7FF)
+    cases.append((et, "the H 6 window of size 2 at (20,13) full of saturated bad towers"))
+    for s in range(SIZES):
+        et = empty()
+        window_block(et, s, 20, 13, 1023, 64)
+        cases.append((et, f"64 saturated towers in the H 6 window of size {s} at (20,13)"))
+        et = empty()
+        window_block(et, s, 20, 13, 0x400 | 1000, 64)
+        cases.append((et, f"64 bad towers in the H 6 window of size {s} at (20,13)"))
+
+    # Flag towers six and seven rows from a jet
+    et = empty()
+    compact_jet(et, 20, 8, 300, 60)
+    compact_jet(et, 20, 19, 300, 60)
+    towers_at({(26, 8): 1023, (14, 8): 0x400 | 5, (27, 19): 1023, (13, 19): 0x400 | 5}, et)
+    cases.append((et, "saturated and bad towers 6 rows from a jet at (20,8) and 7 rows from one at (20,19)"))
+    _directed(sc, SEEDS["tall_saturated"], cases, saturated_config())
+
+
+def scenario_tall_swap(sc, crossings):
+    orbit = 16
+    sets = [(6, 4, 5), (2, 6, 4), (5, 3, 6), (2, 3, 4)]
+    pairs = [(ORBIT_LEN, orbit), (PU_CAP, 12), (NOISE_THR, 1)] + height_pairs(sets[0])
+    lock = slots_for(pairs)
+    sc.__init__(sc.name, SEEDS["tall_swap"], lock + len(sets) * orbit + 2)
+    rng = sc.rng
+    configure_at_lock(sc, pairs, lock)
+    sc.swen(lock + 1, 0)
+    sc.mark(lock)
+    sc.number(lock, orbit)
+    for k in range(lock, sc.slots):
+        sc.set_towers(k, tall_physics(rng, "physics" if k % 2 else "dense"))
+    TALL_INTENT.clear()
+    for n in range(1, len(sets)):
+        marker = lock + n * orbit
+        sc.mark(marker)
+        swap_in(sc, height_pairs(sets[n]), marker - orbit + 5, marker)
+        sc.note(marker - 1, f"last crossing of the orbit, half heights {sets[n - 1]}")
+        sc.note(marker, f"crossing 0, half heights {sets[n]} swapped in")
+        for k in (marker - 1, marker):
+            sc.set_towers(k, tall_physics(rng, "dense"))
+        TALL_INTENT.append((sc.clock(marker - 1), sc.clock(marker), sets[n - 1], sets[n]))
+    sc.mark(lock + len(sets) * orbit)
+    sc.read(sc.free(sc.clock(lock + len(sets) * orbit, 3)), STATUS)
+
+
+def scenario_tall_writes(sc, crossings):
+    orbit = 16
+    start = 0x432
+    probes = []
+
+    # One field at a time out of its range, every value below it and above 6
+    for s, h in enumerate(SQUARE_HEIGHTS):
+        for value in list(range(0, h)) + list(range(7, 16)):
+            probes.append((start & ~(0xF << 4 * s) | value << 4 * s, 0xF))
+
+    # Strobes: the strobed bytes merged into the current value decide
+    probes += [(0x17, 0x1), (0x65, 0x1), (0x0300, 0x2), (0x0700, 0x2), (0x72, 0x1), (0xF600, 0x2),
+               (0x0135, 0x3), (0x0F0, 0xF), (0xFFFFFFFF, 0x4), (0xFFFFFFFF, 0x8), (0x000, 0x0),
+               (0xFFFFF543, 0xF), (0x0000F000, 0xF)]
+    transfers = 2 + 2 * len(probes)
+    lock = transfers * APB_SPACING // 12 + 4
+    sc.__init__(sc.name, SEEDS["tall_writes"], lock + 3 * orbit + 2)
+    rng = sc.rng
+    clock = sc.reads(sc.clock(0), [0x0000, WIN_HEIGHT])
+    for data, strb in probes:
+        clock = sc.write(sc.free(clock), WIN_HEIGHT, data, strb)
+        clock = sc.read(sc.free(clock), WIN_HEIGHT)
+    sc.note(0, "WIN_HEIGHT writes with fields out of range and partial strobes, each read back")
+
+    # Lock with a swap of the last value written, then a write inside the busy window
+    clock = sc.write(sc.free(clock), ORBIT_LEN, orbit)
+    clock = sc.write(sc.free(clock), CTRL, SWAP_REQ)
+    if clock + 2 > sc.clock(lock):
+        raise ValueError("tall_writes: the probes do not fit before the lock")
+    sc.swen(lock, 1)
+    sc.swen(lock + 1, 0)
+    sc.mark(lock)
+    sc.number(lock, orbit)
+    sc.note(lock, "lock, the last WIN_HEIGHT written swapped in")
+    for k in range(lock, sc.slots):
+        et = empty()
+        for _ in range(3):
+            row = int(rng.choice([0, 1, 2, 3, 4, 5, 34, 35, 36, 37, 38, 39]))
+            elongated_jet(et, rng, row, rng.uniform(6, 21), rng.uniform(100, 600), 2.5, 0.8)
+        et += pileup(rng, 0.3)
+        sc.set_towers(k, pack(et))
+    marker = sc.clock(lock)
+    for offset, value in ((8, 0x666), (30, 0x543), (47, 0x666), (51, 0x654)):
+        sc.write(marker + offset - sfj_model.DECISION_DELAY, WIN_HEIGHT, value)
+    sc.note(lock, "WIN_HEIGHT writes decided in M+8, M+30 and M+47 of the busy window, and in M+51 after it")
+    sc.reads(marker + 60, [WIN_HEIGHT, STATUS])
+
+    # A legal value swapped in at the next marker
+    swap_in(sc, height_pairs((5, 6, 4)), lock + 6, lock + orbit)
+    sc.mark(lock + orbit)
+    sc.note(lock + orbit, "half heights (5, 6, 4) swapped in")
+    sc.mark(lock + 2 * orbit)
+    sc.reads(sc.clock(lock + 2 * orbit, 4), [WIN_HEIGHT])
+    sc.mark(lock + 3 * orbit)
+
+
+def scenario_tall_reset(sc, crossings):
+    heights = (6, 5, 4)
+    pairs = [(NOISE_THR, 1), (PU_CAP, 10), (SEED_THR(0), 15), (SEED_THR(1), 20), (SEED_THR(2), 25)]
+    pairs += height_pairs(heights)
+    lock = slots_for(pairs)
+    sc.__init__(sc.name, SEEDS["tall_reset"], lock + 30)
+    rng = sc.rng
+    for k in range(lock, sc.slots):
+        sc.set_towers(k, tall_physics(rng, ("physics", "dense")[k % 2]))
+
+    # Non-square heights swapped in at the lock, then a reset in traffic
+    configure_at_lock(sc, pairs, lock)
+    grid = sc.clock(lock)
+    grid_mark(sc, grid, f"lock, half heights {heights} swapped in")
+    sc.swen(lock + 2, 0)
+    restart = grid_reset(sc, grid + 12 * 9 + 5, 3, "reset in traffic under half heights " + str(heights))
+    sc.read(restart, WIN_HEIGHT)
+    grid_mark(sc, restart, "relock in the first clock after reset, square windows")
+    slot = sc.events.locate(restart)[0]
+    sc.swen(slot - 1, 1)
+    sc.swen(slot + 1, 0)
+    sc.reads(restart + 4, [0x0000, NOISE_THR, PU_CAP, SEED_THR(2), WIN_HEIGHT, STATUS])
+    align_end(sc, restart)
+    TALL_INTENT.clear()
+    TALL_INTENT.append((restart, heights))
+
+
+def scenario_full_occupancy_tall(sc, crossings):
+    count = crossings or 10000
+    seed = SEEDS["full_occupancy_tall"]
+    pairs = mht_pairs(*mht_tables(np.random.default_rng(seed))) + height_pairs(TALLEST_HEIGHTS)
+    lock = slots_for(pairs)
+    sc.__init__(sc.name, seed, lock + count + 2)
+    rng = sc.rng
+    pairs = mht_pairs(*mht_tables(rng)) + height_pairs(TALLEST_HEIGHTS)
+    configure_at_lock(sc, pairs, lock)
+    sc.mark(lock)
+    sc.number(lock)
+    sc.events.skew[:] = rng.integers(0, 7, LANES)
+    for k in range(lock, lock + count):
+        if k % 2000 == 0:
+            print(f"gen_scenario: crossing {k - lock}", flush=True)
+        words = with_column_jets(random_physics(rng, busy=True), rng)
+        if not lone_in_every_column(words):
+            raise ValueError(f"full_occupancy_tall: slot {k} leaves a core column without a lone tower")
+        sc.set_towers(k, words)
+        if k % 500 == 0 and k > lock + 10:
+            sc.read(sc.free(sc.clock(k, 6)), LATENCY)
+    sc.read(sc.free(sc.clock(lock + count, 0)), LATENCY)
+    sc.read(sc.free(sc.clock(lock + count, 5)), STATUS)
+
+
+def scenario_accuracy_tall(sc, crossings):
+    count = crossings or 10000
+    probe = np.random.default_rng(0)
+    lock = slots_for(accuracy_config(probe) + height_pairs(TALLEST_HEIGHTS))
+    sc.__init__(sc.name, SEEDS["accuracy_tall"], lock + count + 2)
+    rng = sc.rng
+    configure_at_lock(sc, accuracy_config(rng) + height_pairs(TALLEST_HEIGHTS), lock)
+    sc.mark(lock)
+    sc.number(lock)
+    for k in range(lock, lock + count):
+        if (k - lock) % 2000 == 0:
+            print(f"gen_scenario: crossing {k - lock}", flush=True)
+        et = pileup(rng, rng.uniform(0.5, 8.0))
+        for _ in range(rng.integers(1, 10)):
+            if rng.random() < 0.5:
+                gaussian_jet(et, rng, rng.uniform(0, 39), rng.uniform(4, 23), rng.uniform(20, 900),
+                             rng.uniform(0.5, 1.6))
+            else:
+                elongated_jet(et, rng, rng.uniform(0, 39), rng.uniform(4, 23), rng.uniform(20, 900),
+                              rng.uniform(1.5, 4.0), rng.uniform(0.5, 1.2))
+        kind = rng.random()
+        if kind < 0.1:
+            # A row whose towers are all at or above the cap
+            et[rng.integers(0, ROWS)] = np.maximum(et[rng.integers(0, ROWS)], 12) + rng.integers(0, 30, LANES)
+        elif kind < 0.15:
+            # A large deposit for calibration overflow
+            block(et, int(rng.integers(0, 29)), int(rng.integers(6, 19)), 11, 3, int(rng.integers(300, 1024)))
+        sc.set_towers(k, pack(et, rng, bad_rate=0.001))
+
+
+# Elongated-window cases confirmed in the model's candidates
+
+def live_by_start(model):
+    return {crossing.start: index for index, crossing in enumerate(model.live)}
+
+
+def positions(model, index, s):
+    return {(int(row), int(x)) for row, x in model.results[index][s][:, :2]}
+
+
+def crossing_heights(model, index):
+    return tuple(int(h) for h in model.configs[model.live[index].config].height)
+
+
+def confirm_tall_random(model):
+    problems = []
+    used = {crossing_heights(model, index) for index in range(len(model.live))}
+    for s, values in enumerate(LEGAL_HEIGHTS):
+        missing = set(values) - {heights[s] for heights in used}
+        if missing:
+            problems.append(f"size {s}: half heights {sorted(missing)} never used by a crossing")
+    if len(used) < 5:
+        problems.append(f"only {len(used)} height sets used")
+    print(f"gen_scenario: {len(used)} height sets used over {len(model.live)} crossings", flush=True)
+    return problems
+
+
+def confirm_tall_eta_edge(model):
+    problems = []
+    starts = live_by_start(model)
+    found = set()
+    for start, kind, s, height, row, col, inward in TALL_INTENT:
+        where = f"crossing issued in clock {start}, size {s}, ({row},{col})"
+        if start not in starts:
+            problems.append(f"{where}: the crossing is not live")
+            continue
+        index = starts[start]
+        if crossing_heights(model, index)[s] != height:
+            problems.append(f"{where}: the crossing uses half height {crossing_heights(model, index)[s]}, "
+                            f"intended {height}")
+            continue
+        seen = positions(model, index, s)
+        band = row < height or row >= ROWS - height
+        if kind == "reported" and (row, col) not in seen:
+            problems.append(f"{where}, H {height}: the jet is not a candidate")
+        elif kind == "lost" and ((row, col) in seen or (inward, col) not in seen):
+            problems.append(f"{where}, H {height}: the jet is not lost to its inward neighbour ({inward},{col})")
+        elif band:
+            found.add((kind, s, height, row))
+    for s, values in enumerate(LEGAL_HEIGHTS):
+        for height in values:
+            for row in list(range(height)) + list(range(ROWS - height, ROWS)):
+                for kind in ("reported", "lost"):
+                    if (kind, s, height, row) not in found:
+                        problems.append(f"size {s}, H {height}, row {row}: no jet {kind} in the edge band")
+    if ("reported", 0, 6, 2) not in found:
+        problems.append("finding 19 is not confirmed")
+    print(f"gen_scenario: {len(found)} edge-band cases confirmed", flush=True)
+    return problems
+
+
+def confirm_tall_saturated(model):
+    found = {(name, s): 0 for name in ("full of saturated towers", "full of bad towers", "64 saturated towers",
+                                       "64 bad towers") for s in range(SIZES)}
+    for index in range(len(model.live)):
+        config = model.configs[model.live[index].config]
+        et, saturated, bad = corner_cases.conditioned(model.towers[index], config)
+        for s in range(SIZES):
+            h, height = HALF[s], config.height[s]
+            if height != TALLEST_HEIGHTS[s]:
+                continue
+            saturated_count = tall_sums(saturated.astype(np.int64), h, height)
+            bad_count = tall_sums(bad.astype(np.int64), h, height)
+            for row, x, w, _, sat, suspect, _, _ in model.results[index][s]:
+                if w == 1023 * window_towers(s) and saturated_count[row, x] == window_towers(s) and sat:
+                    found["full of saturated towers", s] += 1
+                if w == 1000 * window_towers(s) and bad_count[row, x] == window_towers(s) and suspect and not sat:
+                    found["full of bad towers", s] += 1
+                if saturated_count[row, x] == 64 and sat:
+                    found["64 saturated towers", s] += 1
+                if bad_count[row, x] == 64 and suspect:
+                    found["64 bad towers", s] += 1
+    problems = [f"size {s}: no jet whose H 6 window holds {name}" for (name, s), count in found.items() if not count]
+
+    # Flag towers 6 rows from the jet at column 8 and 7 rows from the one at column 19
+    reach = [False, False]
+    for index in range(len(model.live)):
+        for s in range(SIZES):
+            flags = {(int(row), int(x)): (bool(sat), bool(suspect))
+                     for row, x, _, _, sat, suspect, _, _ in model.results[index][s]}
+            reach[0] |= flags.get((20, 8)) == (True, True) and s == SIZES - 1
+            reach[1] |= flags.get((20, 19)) == (False, False) and s == SIZES - 1
+    if not all(reach):
+        problems.append("the jets at (20,8) and (20,19) do not show the flag reach of 6 rows")
+    return problems
+
+
+def confirm_tall_swap(model):
+    problems = []
+    starts = live_by_start(model)
+    for before, after, old, new in TALL_INTENT:
+        for start, used, other in ((before, old, new), (after, new, old)):
+            index = starts.get(start)
+            if index is None:
+                problems.append(f"the crossing issued in clock {start} is not live")
+                continue
+            if crossing_heights(model, index) != used:
+                problems.append(f"the crossing issued in clock {start} uses {crossing_heights(model, index)}, "
+                                f"intended {used}")
+            config = model.configs[model.live[index].config]
+            et = corner_cases.conditioned(model.towers[index], config)[0]
+            for s in range(SIZES):
+                if used[s] == other[s]:
+                    continue
+                jets = model.results[index][s]
+                sums = tall_sums(et, HALF[s], other[s])
+                if not any(sums[row, x] != w for row, x, w in jets[:, :3]):
+                    problems.append(f"the crossing issued in clock {start}, size {s}: no jet whose window sum "
+                                    f"changes with the other height set")
+    return problems
+
+
+def confirm_tall_reset(model):
+    problems = []
+    restart, heights = TALL_INTENT[0]
+    before = [i for i, c in enumerate(model.live) if c.start < restart]
+    after = [i for i, c in enumerate(model.live) if c.start >= restart]
+    if not before or not after:
+        return ["no live crossing on one side of the reset"]
+    if any(crossing_heights(model, i) != heights for i in before[1:]):
+        problems.append(f"a crossing before the reset does not use half heights {heights}")
+    if any(crossing_heights(model, i) != SQUARE_HEIGHTS for i in after):
+        problems.append("a crossing after the reset does not use square windows")
+    changed = 0
+    for index in after:
+        config = model.configs[model.live[index].config]
+        et = corner_cases.conditioned(model.towers[index], config)[0]
+        for s in range(SIZES):
+            sums = tall_sums(et, HALF[s], heights[s])
+            changed += sum(int(sums[row, x] != w) for row, x, w in model.results[index][s][:, :3])
+    if not changed:
+        problems.append("no jet after the reset whose window sum differs under the heights before it")
+    return problems
+
+
 SCENARIOS = {
     "basic": scenario_basic,
     "random": scenario_random,
@@ -2565,6 +3148,20 @@ SCENARIOS = {
     "mht_table_readback": scenario_mht_table_readback,
 }
 SEEDS = {name: number for number, name in enumerate(SCENARIOS, 1)}
+
+# Elongated windows, with seeds of their own
+TALL_SCENARIOS = {
+    "tall_random": (scenario_tall_random, 80),
+    "tall_eta_edge": (scenario_tall_eta_edge, 81),
+    "tall_saturated": (scenario_tall_saturated, 82),
+    "tall_swap": (scenario_tall_swap, 83),
+    "tall_writes": (scenario_tall_writes, 84),
+    "tall_reset": (scenario_tall_reset, 85),
+    "full_occupancy_tall": (scenario_full_occupancy_tall, 86),
+    "accuracy_tall": (scenario_accuracy_tall, 87),
+}
+SCENARIOS.update({name: function for name, (function, _) in TALL_SCENARIOS.items()})
+SEEDS.update({name: seed for name, (_, seed) in TALL_SCENARIOS.items()})
 
 # Corner cases that the model must find in a scenario, at every window size
 CORNER_CASES = {
@@ -2662,6 +3259,14 @@ MHT_CASES = {
     "mht_swap": confirm_mht_swap,
 }
 
+TALL_CASES = {
+    "tall_random": confirm_tall_random,
+    "tall_eta_edge": confirm_tall_eta_edge,
+    "tall_saturated": confirm_tall_saturated,
+    "tall_swap": confirm_tall_swap,
+    "tall_reset": confirm_tall_reset,
+}
+
 
 def _purposes():
     """One line per scenario, taken from the table in the module docstring."""
@@ -2714,6 +3319,17 @@ def main():
         if problems:
             return 1
         print(f"gen_scenario: missing-HT cases of {args.scenario} found in the model", flush=True)
+
+    # Confirm the elongated-window cases in the model
+    if args.scenario in TALL_CASES:
+        print(f"gen_scenario: running the model on {args.out} for the elongated-window cases", flush=True)
+        model = sfj_model.Model(sfj_events.read(args.out), log=lambda text: None).run()
+        problems = TALL_CASES[args.scenario](model)
+        for text in problems:
+            print(f"gen_scenario: ERROR: {args.scenario}: {text}", flush=True)
+        if problems:
+            return 1
+        print(f"gen_scenario: elongated-window cases of {args.scenario} found in the model", flush=True)
     return 0
 
 
