@@ -2739,7 +2739,7 @@ def window_towers(s):
 
 def saturated_config():
     """Edges on both sides of the full-window sums of 1023 and 1000, a coefficient of its own per bin."""
-    pairs = height_pairs(TALLEST_HEIGHTS)
+    pairs = height_pairs(TALLEST_HEIGHTS) + [(SEED_THR(s), 100) for s in range(SIZES)]
     for s in range(SIZES):
         full, bad = 1023 * window_towers(s), 1000 * window_towers(s)
         edges = [bad - 1, bad, bad + 1, full - 1, full, full + 1, 0x1FFFF]
@@ -2777,7 +2777,7 @@ def scenario_tall_saturated(sc, crossings):
         window_block(et, s, 20, 13, 0x400 | 1000, 64)
         cases.append((et, f"64 bad towers in the H 6 window of size {s} at (20,13)"))
 
-    # Flag towers six and seven rows from a jet
+    # Flag towers six and seven rows from a jet whose ring fails the seed
     et = empty()
     compact_jet(et, 20, 8, 300, 60)
     compact_jet(et, 20, 19, 300, 60)
@@ -3080,7 +3080,7 @@ def confirm_tall_reset(model):
     after = [i for i, c in enumerate(model.live) if c.start >= restart]
     if not before or not after:
         return ["no live crossing on one side of the reset"]
-    if any(crossing_heights(model, i) != heights for i in before[1:]):
+    if any(crossing_heights(model, i) != heights for i in before):
         problems.append(f"a crossing before the reset does not use half heights {heights}")
     if any(crossing_heights(model, i) != SQUARE_HEIGHTS for i in after):
         problems.append("a crossing after the reset does not use square windows")
