@@ -31,13 +31,20 @@ module sfj_pu (
   localparam integer RW = `SFJ_ROW_W;
   localparam integer GROUP_W = 4;
   localparam integer GROUP_ET_W = `SFJ_GROUP_TOWERS * ETW;
-  // Clocks from the cond tap to the row densities: the entry register,
-  // sfj_pu_row and the hold line
-  // The compactor takes SFJ_LAT_COMPACT clocks, and the densities wait
-  // SFJ_LAT_COMPACT-2 clocks in the hold line, so that the pileup of a group
-  // still meets its compacted slots.
-  localparam integer RHO_HOLD = `SFJ_LAT_COMPACT - 2;
-  localparam integer ROW_DEPTH = 6 + RHO_HOLD;
+  localparam integer HW = `SFJ_HEIGHT_W;
+  localparam integer HEIGHTS_W = `SFJ_HEIGHTS_W;
+  localparam integer HEIGHT_MAX = `SFJ_HEIGHT_MAX;
+  // Clocks from the cond tap to the row densities: the entry register and
+  // sfj_pu_row
+  // The densities go straight on to the prefix. The tallest window of group
+  // j reaches row 4j+9, so the prefix of group j+2 must be in its register
+  // when group j is differenced, and the clock the compactor used to leave
+  // spare is taken by that look-ahead.
+  localparam integer ROW_DEPTH = 6;
+  // Prefix window of one difference, rows 4j-7 to 4j+9 of group j
+  localparam integer WINDOW_ROWS = 4 * ROWS + 1;
+  localparam integer NEWEST_ROWS = 2;
+  localparam integer OLDEST_ROWS = ROWS - 1;
   localparam integer PILES = NS * ROWS;
   localparam integer CEIL_W = UW - FRAC + 1;
   localparam integer SUMW = `SFJ_SUM_W;
@@ -50,10 +57,13 @@ module sfj_pu (
   localparam integer COPY_SLOTS = NSLOT / COPIES;
   localparam integer CEIL_COPIES_W = COPIES * PILES * CEIL_W;
 
-  // Cond tap and active cap
+  // Cond tap, active cap and heights
   reg  [       GROUP_ET_W-1:0] et_reg;
   reg  [              ETW-1:0] cap_reg;
+  reg  [        HEIGHTS_W-1:0] height_reg;
   wire                         cap_load;
+  reg  [        HEIGHTS_W-1:0] diff_height_reg;
+  wire                         diff_height_load;
 
   // Densities
   reg  [               TW-1:0] row_tok_reg      [0:ROW_DEPTH-1];
@@ -70,7 +80,9 @@ module sfj_pu (
   reg  [     ROWS*LOCAL_W-1:0] local_reg;
   wire                         restart_next;
   reg                          restart_reg;
-  wire [               PW-1:0] base;
+  reg                          restart_high_reg;
+  wire [             FRAC-1:0] base_low;
+  wire [           HIGH_W-1:0] base_high;
   reg  [               TW-1:0] new_tok_reg;
   reg  [          ROWS*PW-1:0] new_reg;
   reg  [          ROWS*PW-1:0] new_next;
@@ -80,8 +92,11 @@ module sfj_pu (
   reg  [ROWS*LOCAL_HIGH_W-1:0] local_high_reg;
   reg  [               TW-1:0] mid_tok_reg;
   reg  [          ROWS*PW-1:0] mid_reg;
+  reg  [               TW-1:0] old_tok_reg;
   reg  [          ROWS*PW-1:0] old_reg;
-  reg  [               PW-1:0] oldest_reg;
+  reg  [          ROWS*PW-1:0] older_reg;
+  reg  [   OLDEST_ROWS*PW-1:0] oldest_reg;
+  wire [   WINDOW_ROWS*PW-1:0] window;
 
   // Pileup per size and row of the group
   reg  [               TW-1:0] diff_tok_reg;
@@ -101,7 +116,7 @@ module sfj_pu (
   reg  [     NS*NSLOT*PSW-1:0] slot_reg;
   wire [     NS*NSLOT*PSW-1:0] slot_next;
 
-  // Register the cond tap and load the cap with the swapping crossing
+  // Register the cond tap and load the cap and heights with the swapping crossing
   // The first slot on the cond tap already holds group 0, and it reaches the
   // compare from the entry register together with the new cap.
   assign cap_load = s_cond_tok[`SFJ_TOK_VALID] & s_cond_tok[`SFJ_TOK_FIRST] &
@@ -110,8 +125,26 @@ module sfj_pu (
   always @(posedge clk) begin
     if (!rst_n) begin
       cap_reg <= {ETW{1'b0}};
+      height_reg <= `SFJ_HEIGHTS_RESET;
     end else if (cap_load) begin
       cap_reg <= s_cfg_cap;
+      height_reg <= s_cfg_height;
+    end
+  end
+
+  // Stage the heights for the differences
+  // The last groups of a crossing are differenced up to P+20 of the next
+  // crossing, well after its first slot has passed the cond tap at P+11, so
+  // the differences read a second copy. It changes when the first slot
+  // reaches old_tok_reg, in the clock that group 0 is differenced.
+  assign diff_height_load = mid_tok_reg[`SFJ_TOK_VALID] & mid_tok_reg[`SFJ_TOK_FIRST] &
+      mid_tok_reg[`SFJ_TOK_SWAP];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      diff_height_reg <= `SFJ_HEIGHTS_RESET;
+    end else if (diff_height_load) begin
+      diff_height_reg <= height_reg;
     end
   end
 
@@ -132,29 +165,12 @@ module sfj_pu (
     end
   endgenerate
 
-  // Hold the densities for the compactor's depth
-  wire [(RHO_HOLD+1)*ROWS*RHO_W-1:0] rho_line;
-  wire [             ROWS*RHO_W-1:0] rho_held = rho_line[RHO_HOLD*ROWS*RHO_W+:ROWS*RHO_W];
-
-  assign rho_line[0+:ROWS*RHO_W] = rho;
-
-  genvar stage;
-  generate
-    for (stage = 0; stage < RHO_HOLD; stage = stage + 1) begin : g_hold
-      reg [ROWS*RHO_W-1:0] rho_hold_reg;
-      always @(posedge clk) begin
-        rho_hold_reg <= rho_line[stage*ROWS*RHO_W+:ROWS*RHO_W];
-      end
-      assign rho_line[(stage+1)*ROWS*RHO_W+:ROWS*RHO_W] = rho_hold_reg;
-    end
-  endgenerate
-
   // Add densities in pairs
   always @(posedge clk) begin
-    pair01_reg <= {1'b0, rho_held[0+:RHO_W]} + {1'b0, rho_held[RHO_W+:RHO_W]};
-    pair23_reg <= {1'b0, rho_held[2*RHO_W+:RHO_W]} + {1'b0, rho_held[3*RHO_W+:RHO_W]};
-    rho0_reg   <= rho_held[0+:RHO_W];
-    rho2_reg   <= rho_held[2*RHO_W+:RHO_W];
+    pair01_reg <= {1'b0, rho[0+:RHO_W]} + {1'b0, rho[RHO_W+:RHO_W]};
+    pair23_reg <= {1'b0, rho[2*RHO_W+:RHO_W]} + {1'b0, rho[3*RHO_W+:RHO_W]};
+    rho0_reg   <= rho[0+:RHO_W];
+    rho2_reg   <= rho[2*RHO_W+:RHO_W];
   end
 
   // Form prefixes within the group
@@ -176,14 +192,16 @@ module sfj_pu (
   // every row ahead of the carry chain.
   assign restart_next = pair_tok_reg[`SFJ_TOK_GVALID] &
       (pair_tok_reg[`SFJ_TOK_GROUP] == {GROUP_W{1'b0}});
-  assign base = restart_reg ? {PW{1'b0}} : new_reg[(ROWS-1)*PW+:PW];
+  assign base_low = restart_reg ? {FRAC{1'b0}} : new_reg[(ROWS-1)*PW+:FRAC];
+  assign base_high = restart_high_reg ? {HIGH_W{1'b0}} : new_reg[ROWS*PW-1-:HIGH_W];
 
   // Add the base in two halves
   // The prefix feeds its own base, so the upper half is added one slot
   // later with the carry of the lower half, and every prefix register
-  // holds the upper half of the slot before its lower half. The slot ahead
-  // of group 0 adds nothing onto a zero base, so its upper half is zero and
-  // starts the upper half of group 0.
+  // holds the upper half of the slot before its lower half. The upper half
+  // restarts one clock after the lower half, together with the upper half
+  // of group 0. The slot ahead of group 0 then keeps row 39 of the crossing
+  // before in both halves, because the tallest windows of group 9 read it.
   // A slot without a group adds nothing and so carries nothing. The gate on
   // the carry also keeps an unset base after reset out of the upper half.
   always @* begin : add_base
@@ -191,13 +209,13 @@ module sfj_pu (
     reg [FRAC:0] lower;
     reg [HIGH_W-1:0] upper_local;
     for (k = 0; k < ROWS; k = k + 1) begin
-      lower = {1'b0, base[FRAC-1:0]} + {1'b0, local_reg[k*LOCAL_W+:FRAC]};
+      lower = {1'b0, base_low} + {1'b0, local_reg[k*LOCAL_W+:FRAC]};
       carry_next[k] = lower[FRAC] & local_tok_reg[`SFJ_TOK_GVALID];
       upper_local = {
         {(HIGH_W - LOCAL_HIGH_W) {1'b0}}, local_high_reg[k*LOCAL_HIGH_W+:LOCAL_HIGH_W]
       };
       new_next[k*PW+:PW] = {
-        base[PW-1:FRAC] + upper_local + {{(HIGH_W - 1) {1'b0}}, carry_reg[k]}, lower[FRAC-1:0]
+        base_high + upper_local + {{(HIGH_W - 1) {1'b0}}, carry_reg[k]}, lower[FRAC-1:0]
       };
       local_high_next[k*LOCAL_HIGH_W+:LOCAL_HIGH_W] = local_reg[k*LOCAL_W+FRAC+:LOCAL_HIGH_W];
     end
@@ -206,35 +224,56 @@ module sfj_pu (
   // Shift the window of prefixes
   // Rows of a slot without a group are cleared on their way to the older
   // registers, so they read as the empty prefix above row 0 for the first
-  // two groups. The upper halves are cleared by the token of the slot before.
+  // three groups. The upper halves are cleared by the token of the slot
+  // before. The two newer registers keep the flush slots, which hold row 39.
   always @(posedge clk) begin
     carry_reg <= carry_next;
     local_high_reg <= local_high_next;
     new_reg <= new_next;
     mid_reg <= new_reg;
-    old_reg <= mid_reg & {ROWS{{HIGH_W{diff_tok_reg[`SFJ_TOK_GVALID]}},
+    old_reg <= mid_reg & {ROWS{{HIGH_W{old_tok_reg[`SFJ_TOK_GVALID]}},
                                {FRAC{mid_tok_reg[`SFJ_TOK_GVALID]}}}};
-    oldest_reg <= old_reg[(ROWS-1)*PW+:PW];
+    older_reg <= old_reg;
+    oldest_reg <= older_reg[PW+:OLDEST_ROWS*PW];
   end
+
+  assign window = {new_reg[0+:NEWEST_ROWS*PW], mid_reg, old_reg, older_reg, oldest_reg};
 
   genvar s;
   genvar c;
+  genvar tall;
 
   // Take prefix differences for each size and centre row
-  // The window runs from row 4j-5 (entry 0, the oldest register) to row
-  // 4j+7 (entry 12, the top of the new group), with group j in the middle.
-  // Differences and scaling are split at the binary point over three clocks
-  // so that no clock holds a carry chain of the full prefix width. The upper
-  // halves of the window rows reach a group one clock after its lower halves.
+  // In the clock of a difference the window holds rows 4j-7 (entry 0) to
+  // 4j+9 (entry 16), from group j-2 in the oldest register to group j+2 in
+  // the newest. Differences and scaling are split at the binary point over
+  // three clocks so that no clock holds a carry chain of the full prefix
+  // width. The upper halves of the window rows reach a group one clock after
+  // its lower halves, and the same height picks the rows in both clocks.
   generate
     for (s = 0; s < NS; s = s + 1) begin : g_size
+      localparam integer HALF = `SFJ_HALF(s);
+      localparam [HW-1:0] SQUARE = HALF[HW-1:0];
+      localparam [HW-1:0] TALLEST = HEIGHT_MAX[HW-1:0];
+      wire [HW-1:0] height = diff_height_reg[s*HW+:HW];
+      wire [HEIGHT_MAX:HALF] pick;
+
+      // Decode the half height
+      // A height outside its range, which the register block refuses,
+      // picks the square window.
+      for (tall = HALF; tall <= HEIGHT_MAX; tall = tall + 1) begin : g_pick
+        localparam integer TALL = tall;
+        if (tall == HALF) begin : g_square
+          assign pick[tall] = (height <= SQUARE) | (height > TALLEST);
+        end else begin : g_tall
+          assign pick[tall] = height == TALL[HW-1:0];
+        end
+      end
+
       for (c = 0; c < ROWS; c = c + 1) begin : g_centre
-        localparam integer HALF = `SFJ_HALF(s);
-        localparam integer BOTTOM = c + HALF + 5;
-        localparam integer TOP = c - HALF + 4;
         localparam integer PILE = s * ROWS + c;
-        wire [    PW-1:0] bottom;
-        wire [    PW-1:0] top;
+        reg  [    PW-1:0] bottom;
+        reg  [    PW-1:0] top;
         wire [    FRAC:0] low_diff;
         wire [HIGH_W-1:0] high_diff;
         wire [ LOW_W-1:0] low_wide;
@@ -244,18 +283,19 @@ module sfj_pu (
         wire [ LOW_W-1:0] low_part;
         wire [CEIL_W-1:0] negated_ceil_next;
 
-        // Pick the window rows
-        if (BOTTOM >= 2 * ROWS + 1) begin : g_bottom_new
-          assign bottom = new_reg[(BOTTOM-2*ROWS-1)*PW+:PW];
-        end else begin : g_bottom_mid
-          assign bottom = mid_reg[(BOTTOM-ROWS-1)*PW+:PW];
-        end
-        if (TOP == 0) begin : g_top_oldest
-          assign top = oldest_reg;
-        end else if (TOP <= ROWS) begin : g_top_old
-          assign top = old_reg[(TOP-1)*PW+:PW];
-        end else begin : g_top_mid
-          assign top = mid_reg[(TOP-ROWS-1)*PW+:PW];
+        // Pick the window rows, bottom 4j+c+H and top 4j+c-H-1
+        // Rows past 39 are flush slots, which hold row 39, and rows above 0
+        // were cleared, so no clamp is needed.
+        always @* begin : pick_rows
+          integer k;
+          bottom = {PW{1'b0}};
+          top = {PW{1'b0}};
+          for (k = HALF; k <= HEIGHT_MAX; k = k + 1) begin
+            if (pick[k]) begin
+              bottom = bottom | window[(c+k+7)*PW+:PW];
+              top = top | window[(c-k+6)*PW+:PW];
+            end
+          end
         end
 
         // Subtract the fraction bits and keep the borrow
@@ -415,8 +455,10 @@ module sfj_pu (
       pair_tok_reg <= {TW{1'b0}};
       local_tok_reg <= {TW{1'b0}};
       restart_reg <= 1'b0;
+      restart_high_reg <= 1'b0;
       new_tok_reg <= {TW{1'b0}};
       mid_tok_reg <= {TW{1'b0}};
+      old_tok_reg <= {TW{1'b0}};
       diff_tok_reg <= {TW{1'b0}};
       scale_tok_reg <= {TW{1'b0}};
       pile_tok_reg <= {TW{1'b0}};
@@ -430,9 +472,11 @@ module sfj_pu (
       pair_tok_reg <= row_tok_reg[ROW_DEPTH-1];
       local_tok_reg <= pair_tok_reg;
       restart_reg <= restart_next;
+      restart_high_reg <= restart_reg;
       new_tok_reg <= local_tok_reg;
       mid_tok_reg <= new_tok_reg;
-      diff_tok_reg <= mid_tok_reg;
+      old_tok_reg <= mid_tok_reg;
+      diff_tok_reg <= old_tok_reg;
       scale_tok_reg <= diff_tok_reg;
       pile_tok_reg <= scale_tok_reg;
       sub_tok_reg <= s_tok;
