@@ -27,7 +27,7 @@ JET_ET_MAX = 0x3FFF
 INSTANCE_NAMES = ("A", "B")
 INSTANCE_FIRST = (0, 16)
 GLOBAL_CORE = range(CORE_FIRST, CORE_FIRST + 32)
-CLEAN_SCENARIOS = ("chip_clean", "chip_swap", "chip_mht")
+CLEAN_SCENARIOS = ("chip_clean", "chip_swap", "chip_mht", "chip_tall")
 CORE_COLS = 16
 MHT_BITS = 33
 ERROR_SCENARIOS = ("chip_halo_missing", "chip_halo_badcrc")
@@ -45,13 +45,14 @@ def condition(raw, noise, mask):
     return et, saturated, bad
 
 
-def window_sum(values, h):
-    """Sum over rows c-h to c+h (clipped) and columns x-h to x+h, by shifted adds."""
+def window_sum(values, h, height=None):
+    """Sum over rows c-H to c+H (clipped) and columns x-h to x+h, by shifted adds; H is h unless given."""
+    height = h if height is None else height
     rows, cols = values.shape[-2:]
-    padded = np.zeros(values.shape[:-2] + (rows + 2 * h, cols + 2 * h), np.int64)
-    padded[..., h : h + rows, h : h + cols] = values
+    padded = np.zeros(values.shape[:-2] + (rows + 2 * height, cols + 2 * h), np.int64)
+    padded[..., height : height + rows, h : h + cols] = values
     total = np.zeros(values.shape, np.int64)
-    for dr in range(2 * h + 1):
+    for dr in range(2 * height + 1):
         for dx in range(2 * h + 1):
             total += padded[..., dr : dr + rows, dx : dx + cols]
     return total
@@ -105,10 +106,10 @@ def reference(plane, config, columns=GLOBAL_CORE):
     et, saturated, bad = condition(plane, config["noise"], config["mask"])
     jets = {}
     for s in range(SIZES):
-        h = HALF[s]
-        sums = window_sum(et, h)
-        has_saturated = window_sum(saturated.astype(np.int64), h) > 0
-        has_bad = window_sum(bad.astype(np.int64), h) > 0
+        h, height = HALF[s], int(config["height"][s])
+        sums = window_sum(et, h, height)
+        has_saturated = window_sum(saturated.astype(np.int64), h, height) > 0
+        has_bad = window_sum(bad.astype(np.int64), h, height) > 0
         found = candidates(et, sums, config["seed"][s], columns)
         for c, x in zip(*np.nonzero(found)):
             w = int(sums[c, x])
@@ -221,7 +222,8 @@ class Checker:
         return {"noise": int(d["noise"][slot]), "pu_cap": int(d["pu_cap"][slot]), "seed": d["seed"][slot],
                 "edges": d["edges"][slot], "coef": d["coef"][slot],
                 "mask": d["mask"][slot].astype(bool), "sum_thr": d["sum_thr"][slot],
-                "mht_cos": d["mht_cos"][slot], "mht_sin": d["mht_sin"][slot]}
+                "mht_cos": d["mht_cos"][slot], "mht_sin": d["mht_sin"][slot],
+                "height": d["height"][slot] if "height" in d else HALF}
 
     def reach_errors(self, instance, slot, x_global, h, kinds):
         """Error columns of the instance within the reach of a jet at x_global."""
@@ -295,7 +297,7 @@ class Checker:
 
         for position, reports in sorted(reported.items()):
             s, row, x = position
-            h = HALF[s]
+            h, height = HALF[s], int(self.config(slot)["height"][s])
             owner = 0 if x <= CORE_LAST else 1
             expected = ref.get(position)
             for instance, entry, et, sat, suspect in reports:
@@ -307,7 +309,7 @@ class Checker:
 
                 # Suspect rule of the instance that reported it
                 errors = self.reach_errors(instance, slot, x, h, ("missing", "mismatch", "badcrc"))
-                window_bad = bool(bad[max(row - h, 0) : row + h + 1, x - h : x + h + 1].any())
+                window_bad = bool(bad[max(row - height, 0) : row + height + 1, x - h : x + h + 1].any())
                 rule = window_bad or bool(errors)
                 if suspect != rule:
                     self.fail(f"{text}: suspect {int(suspect)}, the rule gives {int(rule)} "

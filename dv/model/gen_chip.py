@@ -21,6 +21,10 @@ Scenarios and their named seeds:
   chip_mht           35  missing-HT tables of the 32 global core columns, each
                          instance loaded with its own 16, and SUM_THR swapped in
                          at the lock, the crossings of chip_clean (K, default 24)
+  chip_tall          88  half heights (6, 4, 5) swapped in at the lock and
+                         (3, 6, 6) at the next marker of a 32-crossing orbit,
+                         the crossings of chip_clean in both, random planes
+                         with jets long in eta between them
 """
 
 import argparse
@@ -36,14 +40,15 @@ import check_chip  # noqa: E402
 import gen_scenario  # noqa: E402
 import sfj_events  # noqa: E402
 from gen_scenario import (COEF, CTRL, ET_EDGE, LATENCY, MHT_COS, MHT_SIN, NOISE_THR, ORBIT_LEN, PU_CAP,  # noqa: E402
-                          SEED_THR, STATUS, SUM_THR, SWAP_REQ)
+                          SEED_THR, STATUS, SUM_THR, SWAP_REQ, WIN_HEIGHT)
 from sfj_events import LANES, ROWS  # noqa: E402
 
 GLOBAL_COLS = check_chip.GLOBAL_COLS
 INSTANCE_FIRST = check_chip.INSTANCE_FIRST
 SHARED_LANES = (range(22, 28), range(0, 6))
 ID = 0x0000
-SEEDS = {"chip_clean": 31, "chip_halo_missing": 32, "chip_halo_badcrc": 33, "chip_swap": 34, "chip_mht": 35}
+SEEDS = {"chip_clean": 31, "chip_halo_missing": 32, "chip_halo_badcrc": 33, "chip_swap": 34, "chip_mht": 35,
+         "chip_tall": 88}
 CORE_COLS = 16
 CLEAN_LIMIT = 12
 ERROR_LIMIT = 9
@@ -54,7 +59,8 @@ def reset_config():
     return {"noise": 0, "pu_cap": 0, "seed": np.full(3, 10, np.int64),
             "edges": np.full((3, 7), 0x1FFFF, np.int64), "coef": np.full(240, 0x400, np.int64),
             "mask": np.zeros((ROWS, GLOBAL_COLS), bool), "sum_thr": np.zeros(3, np.int64),
-            "mht_cos": np.zeros(2 * CORE_COLS, np.int64), "mht_sin": np.zeros(2 * CORE_COLS, np.int64)}
+            "mht_cos": np.zeros(2 * CORE_COLS, np.int64), "mht_sin": np.zeros(2 * CORE_COLS, np.int64),
+            "height": np.array(gen_scenario.SQUARE_HEIGHTS, np.int64)}
 
 
 class Chip:
@@ -103,6 +109,8 @@ class Chip:
             self.shadow["coef"][(addr - 0x400) // 4] = data
         elif 0x58 <= addr < 0x64:
             self.shadow["sum_thr"][(addr - 0x58) // 4] = data
+        elif addr == WIN_HEIGHT:
+            self.shadow["height"] = np.array([(data >> 4 * s) & 0xF for s in range(3)], np.int64)
         elif addr not in (CTRL, ORBIT_LEN):
             raise ValueError(f"{self.name}: the check does not follow register {addr:04x}")
         return self.timing.write(clock, addr, data)
@@ -190,6 +198,7 @@ class Chip:
             sum_thr=np.array([c["sum_thr"] for c in self.active]),
             mht_cos=np.array([c["mht_cos"] for c in self.active]),
             mht_sin=np.array([c["mht_sin"] for c in self.active]),
+            height=np.array([c["height"] for c in self.active]),
             **lane_flags)
 
 
@@ -466,12 +475,76 @@ def scenario_chip_mht(name, seed, crossings):
     return chip
 
 
+def tall_plane(rng):
+    """A random plane with one or two jets long in eta near the shared columns."""
+    words = random_plane(rng)
+    et = np.zeros((ROWS, GLOBAL_COLS), np.int64)
+    for _ in range(rng.integers(1, 3)):
+        col = float(np.clip(21.5 + rng.uniform(-6, 6), 0, GLOBAL_COLS - 1))
+        rows = np.arange(ROWS)[:, None]
+        cols = np.arange(GLOBAL_COLS)[None, :]
+        row = rng.uniform(0, ROWS - 1)
+        shape = np.exp(-((rows - row) ** 2) / (2 * rng.uniform(1.5, 3.5) ** 2) - ((cols - col) ** 2) / 1.2)
+        et += np.rint(rng.uniform(100, 1000) * shape / shape.sum()).astype(np.int64)
+    return np.minimum((words & 0x3FF) + et, 1023) | (words & 0xC00)
+
+
+def scenario_chip_tall(name, seed, crossings):
+    cases = directed_clean()
+    orbit = 32
+    first, second = (6, 4, 5), (3, 6, 6)
+    lock = 4
+    chip = Chip(name, seed, lock + 2 * orbit + 2)
+    rng = chip.rng
+
+    # First height set swapped in at the lock
+    clock = chip.write(chip.clock(0, 4), ORBIT_LEN, orbit)
+    clock = chip.write(chip.timing.free(clock), WIN_HEIGHT, gen_scenario.win_height(first))
+    request = chip.write(chip.timing.free(clock), CTRL, SWAP_REQ)
+    if request + 2 > chip.clock(lock):
+        raise ValueError(f"{name}: the heights do not fit before slot {lock}")
+    chip.timing.swen(lock, 1)
+    chip.timing.swen(lock + 1, 0)
+    chip.lock(lock, orbit)
+    chip.swap(lock)
+    chip.note(lock, f"lock, half heights {first} swapped in")
+    chip.timing.read(chip.clock(lock, 5), STATUS)
+
+    # Second height set swapped in at the next marker
+    marker = lock + orbit
+    chip.timing.mark(marker)
+    chip.timing.mark(marker + orbit)
+    clock = chip.write(chip.clock(lock + 6), WIN_HEIGHT, gen_scenario.win_height(second))
+    chip.write(chip.timing.free(clock), CTRL, SWAP_REQ)
+    chip.timing.swen(marker - 1, 1)
+    chip.timing.swen(marker + 1, 0)
+    chip.swap(marker)
+    chip.note(marker, f"half heights {second} swapped in")
+    chip.timing.read(chip.clock(marker + 1, 0), WIN_HEIGHT)
+
+    # Directed crossings in both height sets, random planes with tall jets between
+    slots = list(range(lock, chip.slots))
+    directed = slots[: len(cases) // 2] + slots[orbit : orbit + len(cases) - len(cases) // 2]
+    for k, (words, text) in zip(directed, cases):
+        most, _ = chip.occupancy(k, words)
+        if most > CLEAN_LIMIT:
+            raise ValueError(f"{name}: directed case '{text}' has {most} candidates in one instance")
+        chip.plane[k] = words
+        chip.note(k, text)
+    for k in slots:
+        if k not in directed:
+            chip.place(k, lambda: tall_plane(rng), CLEAN_LIMIT)
+    chip.timing.read(chip.timing.free(chip.clock(chip.slots - 2, 3)), LATENCY)
+    return chip
+
+
 SCENARIOS = {
     "chip_clean": scenario_chip_clean,
     "chip_halo_missing": scenario_chip_halo_missing,
     "chip_halo_badcrc": scenario_chip_halo_badcrc,
     "chip_swap": scenario_chip_swap,
     "chip_mht": scenario_chip_mht,
+    "chip_tall": scenario_chip_tall,
 }
 
 
