@@ -618,6 +618,8 @@ Point                                             Reached when                  
 ``sfj_lmax_cov`` ``c_row_last``                   A candidate in η row 39                                                                                                                  ``lone_tower``
 ``sfj_lmax_cov`` ``c_col_first``                  A candidate in core column 6                                                                                                             ``lone_tower``
 ``sfj_lmax_cov`` ``c_col_last``                   A candidate in core column 21                                                                                                            ``lone_tower``
+``sfj_lmax_cov`` ``c_eta_band_top``               A candidate in rows 0 to 5, the top η edge band of the tallest window (H = 6)                                                            ``tall_eta_edge``
+``sfj_lmax_cov`` ``c_eta_band_bottom``            A candidate in rows 34 to 39, the bottom η edge band of the tallest window                                                               ``tall_eta_edge``
 ``sfj_pu_cov`` ``c_clamp_above``                  A window with a non-zero sum leaves the pileup unit with ET_sub 0, and its pileup is above W * 2^14                                      ``pileup_above``, ``maxima_edges``
 ``sfj_pu_cov`` ``c_clamp_equal``                  The same with a pileup of exactly W * 2^14                                                                                               ``maxima_edges``
 ``sfj_cal_cov`` ``c_et_bin0``                     ET bin 0 selected from the active edges                                                                                                  ``lone_tower``
@@ -652,6 +654,8 @@ Point                                             Reached when                  
 ``sfj_tx_cov`` ``c_swap_badcrc``                  A crossing that swaps in the new configuration has a bad CRC                                                                             ``swap_badcrc``
 ``sfj_ttc_cov`` ``c_swap_req_disabled``           ``SWAP_REQ`` acts while ``swap_enable`` is low                                                                                           ``eta_edge``
 ``sfj_ttc_cov`` ``c_swap_held``                   An orbit marker arrives with a swap pending and ``swap_enable`` low                                                                      ``swap_enable``
+``sfj_csr_cov`` ``c_height_illegal_refused``      A ``WIN_HEIGHT`` write with a field out of range ends with PSLVERR while the swap is idle                                                ``tall_writes``
+``sfj_csr_cov`` ``c_height_busy_refused``         A ``WIN_HEIGHT`` write ends with PSLVERR because ``STATUS.SWAP_BUSY`` is high                                                            ``tall_writes``
 ``sfj_mht_cov`` ``c_all_columns``                 Every core column holds a counted jet of the size in one crossing                                                                        ``mht_swap``
 ``sfj_mht_cov`` ``c_coef_min``                    A non-zero column sum is multiplied by a table entry of -2.0 (``0x800``)                                                                 ``mht_random``, ``mht_colsum``
 ``sfj_mht_cov`` ``c_coef_max``                    The same with an entry of 2047/1024 (``0x7FF``)                                                                                          ``mht_random``, ``mht_colsum``
@@ -724,9 +728,10 @@ Scenario              Seed  Stimulus
                             loaded with the 16 of its own core, and ``SUM_THR`` swapped in
                             at the lock, then the crossings of ``chip_clean`` and 24
                             random ones
-``chip_tall``         36    Window heights 5, 6, 5 swapped in at the lock and 6, 4, 6 at
-                            the next marker, each orbit with the crossings of
-                            ``chip_clean`` and 20 random ones
+``chip_tall``         88    Half heights 6, 4, 5 swapped in at the lock and 3, 6, 6 at the
+                            next marker of a 32-crossing orbit, the crossings of
+                            ``chip_clean`` in both, random planes with jets long in η
+                            between them
 ===================== ===== ==============================================================
 
 The generator keeps at most 12 candidates of a size in each instance's core
