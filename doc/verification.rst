@@ -590,7 +590,7 @@ requires at every pair merge that the jet with the lower η, then the lower
 φ, is listed wherever its tied partner is. ``a_list_sorted`` of
 ``sfj_sort_merge_chk`` checks the order within the list.
 
-Every point applies to every size except two. The missing-HT tables are
+Every point applies to every size except three. The missing-HT tables are
 shared by the sizes, so their swap is one point of ``sfj_mht_cov``. With
 5x5 windows the clipped edge rows (0, 1, 38 and 39) have no neighbour
 outside their own row group, so the seed gate across a row-group boundary
@@ -599,7 +599,9 @@ spacing rule of the local maxima allows 12 candidates in one group at each
 size (two rows three apart, six columns three apart, with seeds that leave
 the empty positions out), the windows of every size are clipped at both η
 edges, and the suspect reach of 9x9 (columns x-6 to x+6) still leaves a
-core column with a lane just outside it on each side.
+core column with a lane just outside it on each side. The half heights
+of the sizes have ranges of their own (2 to 6, 3 to 6 and 4 to 6), so each
+height of each size is one point of ``sfj_pu_cov`` itself.
 
 ================================================= ======================================================================================================================================== =============================================
 Point                                             Reached when                                                                                                                             Test that hits it
@@ -620,6 +622,18 @@ Point                                             Reached when                  
 ``sfj_lmax_cov`` ``c_col_last``                   A candidate in core column 21                                                                                                            ``lone_tower``
 ``sfj_pu_cov`` ``c_clamp_above``                  A window with a non-zero sum leaves the pileup unit with ET_sub 0, and its pileup is above W * 2^14                                      ``pileup_above``, ``maxima_edges``
 ``sfj_pu_cov`` ``c_clamp_equal``                  The same with a pileup of exactly W * 2^14                                                                                               ``maxima_edges``
+``sfj_pu_cov`` ``c_height_5x5_2``                 A 5x5 jet leaves the pileup unit in a crossing whose active half height of its size is 2                                                 ``tall_random``
+``sfj_pu_cov`` ``c_height_5x5_3``                 The same for 5x5 and half height 3                                                                                                       ``tall_random``
+``sfj_pu_cov`` ``c_height_5x5_4``                 The same for 5x5 and half height 4                                                                                                       ``tall_random``
+``sfj_pu_cov`` ``c_height_5x5_5``                 The same for 5x5 and half height 5                                                                                                       ``tall_random``
+``sfj_pu_cov`` ``c_height_5x5_6``                 The same for 5x5 and half height 6                                                                                                       ``tall_random``
+``sfj_pu_cov`` ``c_height_7x7_3``                 The same for 7x7 and half height 3                                                                                                       ``tall_random``
+``sfj_pu_cov`` ``c_height_7x7_4``                 The same for 7x7 and half height 4                                                                                                       ``tall_random``
+``sfj_pu_cov`` ``c_height_7x7_5``                 The same for 7x7 and half height 5                                                                                                       ``tall_random``
+``sfj_pu_cov`` ``c_height_7x7_6``                 The same for 7x7 and half height 6                                                                                                       ``tall_random``
+``sfj_pu_cov`` ``c_height_9x9_4``                 The same for 9x9 and half height 4                                                                                                       ``tall_random``
+``sfj_pu_cov`` ``c_height_9x9_5``                 The same for 9x9 and half height 5                                                                                                       ``tall_random``
+``sfj_pu_cov`` ``c_height_9x9_6``                 The same for 9x9 and half height 6                                                                                                       ``tall_random``
 ``sfj_cal_cov`` ``c_et_bin0``                     ET bin 0 selected from the active edges                                                                                                  ``lone_tower``
 ``sfj_cal_cov`` ``c_et_bin1``                     ET bin 1 selected from the active edges                                                                                                  ``random``
 ``sfj_cal_cov`` ``c_et_bin2``                     ET bin 2 selected from the active edges                                                                                                  ``random``

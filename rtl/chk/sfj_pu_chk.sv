@@ -2,12 +2,20 @@
 `include "sfj_defs.vh"
 
 module sfj_pu_chk (
-    input wire                                       clk,
-    input wire                                       rst_n,
-    input wire [                     `SFJ_TOK_W-1:0] s_cond_tok,
-    input wire [                     `SFJ_TOK_W-1:0] s_tok,
-    input wire [`SFJ_SIZES*`SFJ_SLOTS*`SFJ_CS_W-1:0] s_slot,
-    input wire [                     `SFJ_TOK_W-1:0] pile_tok_reg
+    input wire                                                   clk,
+    input wire                                                   rst_n,
+    input wire [                                 `SFJ_TOK_W-1:0] s_cond_tok,
+    input wire [                             `SFJ_HEIGHTS_W-1:0] s_cfg_height,
+    input wire [                                 `SFJ_TOK_W-1:0] s_tok,
+    input wire [            `SFJ_SIZES*`SFJ_SLOTS*`SFJ_CS_W-1:0] s_slot,
+    input wire [                                 `SFJ_TOK_W-1:0] pair_tok_reg,
+    input wire [                `SFJ_GROUP_ROWS*`SFJ_RHO_W-1:0] rho,
+    input wire [                             `SFJ_HEIGHTS_W-1:0] height_reg,
+    input wire [                                 `SFJ_TOK_W-1:0] old_tok_reg,
+    input wire [                             `SFJ_HEIGHTS_W-1:0] diff_height_reg,
+    input wire [                                 `SFJ_TOK_W-1:0] pile_tok_reg,
+    input wire [4*`SFJ_SIZES*`SFJ_GROUP_ROWS*(`SFJ_ETSUB_W-`SFJ_PU_FRAC+1)-1:0] negated_ceil_reg,
+    input wire [      `SFJ_SIZES*`SFJ_GROUP_ROWS*`SFJ_PU_FRAC-1:0] remainder_reg
 );
 
   // Hold off checks in the last clock of a reset
@@ -70,6 +78,172 @@ module sfj_pu_chk (
       pile_tok_reg[`SFJ_TOK_XNUM] == s_tok[`SFJ_TOK_XNUM] &&
       pile_tok_reg[`SFJ_TOK_GROUP] == s_tok[`SFJ_TOK_GROUP]);
 
+  // Check the half heights
+  localparam int HW = `SFJ_HEIGHT_W;
+  localparam int NS = `SFJ_SIZES;
+  localparam int ROWS = `SFJ_ROWS;
+  localparam int GROUP_ROWS = `SFJ_GROUP_ROWS;
+  localparam int RHO_W = `SFJ_RHO_W;
+  localparam int FRAC = `SFJ_PU_FRAC;
+  localparam int CEIL_W = `SFJ_ETSUB_W - FRAC + 1;
+  localparam int PILES = NS * GROUP_ROWS;
+
+  function automatic logic heights_legal(input logic [`SFJ_HEIGHTS_W-1:0] heights);
+    heights_legal = 1'b1;
+    for (int size = 0; size < NS; size++) begin
+      if ((int'(heights[size*HW+:HW]) < `SFJ_HALF(size)) ||
+          (int'(heights[size*HW+:HW]) > `SFJ_HEIGHT_MAX)) begin
+        heights_legal = 1'b0;
+      end
+    end
+  endfunction
+
+  a_heights_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+    heights_legal(height_reg) && heights_legal(diff_height_reg));
+
+  // The upper halves of group 9 are differenced while slot 10 is in
+  // old_tok_reg, so the copy must hold until the next first slot
+  a_heights_steady :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+    old_tok_reg[`SFJ_TOK_VALID] && !old_tok_reg[`SFJ_TOK_FIRST] |->
+      diff_height_reg == $past(diff_height_reg));
+
+  // Record the heights and densities of each crossing
+  // Two banks, picked by the crossing number, because the next crossing
+  // passes the cond tap while the differences of the last one still run.
+  logic [`SFJ_HEIGHTS_W-1:0] heights_now;
+  logic [`SFJ_HEIGHTS_W-1:0] heights_active;
+  logic [`SFJ_HEIGHTS_W-1:0] heights_bank[2];
+  logic [`SFJ_XNUM_W-1:0] heights_xnum[2];
+  logic [1:0] heights_known;
+  wire cond_swap = s_cond_tok[`SFJ_TOK_VALID] && s_cond_tok[`SFJ_TOK_FIRST] &&
+      s_cond_tok[`SFJ_TOK_SWAP];
+  wire cond_first = s_cond_tok[`SFJ_TOK_VALID] && s_cond_tok[`SFJ_TOK_FIRST];
+  wire [`SFJ_XNUM_W-1:0] cond_xnum = s_cond_tok[`SFJ_TOK_XNUM];
+  wire cond_bank = cond_xnum[0];
+
+  assign heights_now = cond_swap ? s_cfg_height : heights_active;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      heights_active <= `SFJ_HEIGHTS_RESET;
+      heights_known <= '0;
+    end else begin
+      heights_active <= heights_now;
+      if (cond_first) begin
+        heights_bank[cond_bank] <= heights_now;
+        heights_xnum[cond_bank] <= s_cond_tok[`SFJ_TOK_XNUM];
+        heights_known[cond_bank] <= 1'b1;
+      end
+    end
+  end
+
+  function automatic logic heights_of(input logic [`SFJ_TOK_W-1:0] token,
+                                      output logic [`SFJ_HEIGHTS_W-1:0] heights);
+    logic [`SFJ_XNUM_W-1:0] xnum;
+    xnum = token[`SFJ_TOK_XNUM];
+    heights = heights_bank[xnum[0]];
+    heights_of = heights_known[xnum[0]] && (heights_xnum[xnum[0]] == xnum);
+  endfunction
+
+  logic [`SFJ_HEIGHTS_W-1:0] diff_heights;
+  logic diff_heights_known;
+
+  always_comb diff_heights_known = heights_of(old_tok_reg, diff_heights);
+
+  a_heights_of_crossing :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+    old_tok_reg[`SFJ_TOK_VALID] && old_tok_reg[`SFJ_TOK_GVALID] && diff_heights_known |->
+      diff_height_reg == diff_heights);
+
+  // Keep the prefix of each crossing from the densities
+  // The densities leave sfj_pu_row one clock ahead of pair_tok_reg. A bank
+  // counts the rows recorded from row 0 on, so a crossing cut by a reset is
+  // not checked.
+  logic [GROUP_ROWS*RHO_W-1:0] rho_seen;
+  longint unsigned prefix_bank[2][ROWS];
+  logic [`SFJ_XNUM_W-1:0] prefix_xnum[2];
+  int prefix_rows[2];
+  wire pair_take = pair_tok_reg[`SFJ_TOK_VALID] && pair_tok_reg[`SFJ_TOK_GVALID];
+  wire [`SFJ_XNUM_W-1:0] pair_xnum = pair_tok_reg[`SFJ_TOK_XNUM];
+  wire pair_bank = pair_xnum[0];
+  wire [3:0] pair_group = pair_tok_reg[`SFJ_TOK_GROUP];
+
+  always_ff @(posedge clk) rho_seen <= rho;
+
+  always_ff @(posedge clk) begin
+    longint unsigned running;
+    if (!rst_n) begin
+      prefix_rows[0] <= 0;
+      prefix_rows[1] <= 0;
+    end else if (pair_take) begin
+      running = (pair_group == 4'd0) ? 0 : prefix_bank[pair_bank][GROUP_ROWS*int'(pair_group)-1];
+      for (int row = 0; row < GROUP_ROWS; row++) begin
+        running += longint'(rho_seen[row*RHO_W+:RHO_W]);
+        prefix_bank[pair_bank][GROUP_ROWS*int'(pair_group)+row] <= running;
+      end
+      prefix_xnum[pair_bank] <= pair_tok_reg[`SFJ_TOK_XNUM];
+      if (pair_group == 4'd0) begin
+        prefix_rows[pair_bank] <= GROUP_ROWS;
+      end else if ((prefix_rows[pair_bank] == GROUP_ROWS * int'(pair_group)) &&
+                   (prefix_xnum[pair_bank] == pair_tok_reg[`SFJ_TOK_XNUM])) begin
+        prefix_rows[pair_bank] <= GROUP_ROWS * (int'(pair_group) + 1);
+      end else begin
+        prefix_rows[pair_bank] <= 0;
+      end
+    end
+  end
+
+  // Check each pileup against the prefix of its window
+  // The pileup is the negated ceiling in whole units less the remainder.
+  logic [PILES-1:0] pile_wrong;
+
+  always_comb begin
+    logic [`SFJ_HEIGHTS_W-1:0] heights;
+    logic known;
+    logic [`SFJ_XNUM_W-1:0] xnum;
+    logic bank;
+    int group;
+    int centre;
+    int height;
+    int bottom;
+    int top;
+    int width;
+    longint unsigned expected;
+    longint unsigned ceiling;
+    longint unsigned seen;
+    logic [CEIL_W-1:0] negated;
+    logic [CEIL_W-1:0] ceiling_units;
+    known = heights_of(pile_tok_reg, heights);
+    xnum = pile_tok_reg[`SFJ_TOK_XNUM];
+    bank = xnum[0];
+    group = int'(pile_tok_reg[`SFJ_TOK_GROUP]);
+    pile_wrong = '0;
+    for (int size = 0; size < NS; size++) begin
+      for (int row = 0; row < GROUP_ROWS; row++) begin
+        centre = GROUP_ROWS * group + row;
+        height = int'(heights[size*HW+:HW]);
+        bottom = (centre + height > ROWS - 1) ? ROWS - 1 : centre + height;
+        top = ((centre - height < 0) ? 0 : centre - height) - 1;
+        width = 2 * `SFJ_HALF(size) + 1;
+        expected = longint'(width) *
+            (prefix_bank[bank][bottom] - ((top < 0) ? 0 : prefix_bank[bank][top]));
+        negated = negated_ceil_reg[(size*GROUP_ROWS+row)*CEIL_W+:CEIL_W];
+        ceiling_units = '0 - negated;
+        ceiling = longint'(ceiling_units);
+        seen = (ceiling << FRAC) - longint'(remainder_reg[(size*GROUP_ROWS+row)*FRAC+:FRAC]);
+        if (pile_tok_reg[`SFJ_TOK_VALID] && pile_tok_reg[`SFJ_TOK_GVALID] && known &&
+            (prefix_xnum[bank] == pile_tok_reg[`SFJ_TOK_XNUM]) && (prefix_rows[bank] > bottom)) begin
+          pile_wrong[size*GROUP_ROWS+row] = seen != expected;
+        end
+      end
+    end
+  end
+
+  a_pileup :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) pile_wrong == '0);
+
   // Check that every candidate lies in its group
   genvar i;
   generate
@@ -89,10 +263,18 @@ module sfj_pu_chk (
 endmodule
 
 bind sfj_pu sfj_pu_chk u_sfj_pu_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .s_cond_tok  (s_cond_tok),
-    .s_tok       (s_tok),
-    .s_slot      (s_slot),
-    .pile_tok_reg(pile_tok_reg)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .s_cond_tok      (s_cond_tok),
+    .s_cfg_height    (s_cfg_height),
+    .s_tok           (s_tok),
+    .s_slot          (s_slot),
+    .pair_tok_reg    (pair_tok_reg),
+    .rho             (rho),
+    .height_reg      (height_reg),
+    .old_tok_reg     (old_tok_reg),
+    .diff_height_reg (diff_height_reg),
+    .pile_tok_reg    (pile_tok_reg),
+    .negated_ceil_reg(negated_ceil_reg),
+    .remainder_reg   (remainder_reg)
 );

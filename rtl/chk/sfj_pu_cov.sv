@@ -11,7 +11,10 @@ module sfj_pu_cov_size #(
     input logic [              `SFJ_TOK_W-1:0] m_tok,
     input logic [`SFJ_SLOTS*`SFJ_PS_W-1:0]     m_slot,
     input logic [ `SFJ_ROWS*`SFJ_RHO_W-1:0]    rho,
-    input logic [               `SFJ_ROWS-1:0] rho_known
+    input logic [               `SFJ_ROWS-1:0] rho_known,
+    input logic [          `SFJ_HEIGHT_W-1:0] height,
+    input logic                              height_known,
+    output logic                             jet_out
 );
 
   if ((SIZE < 0) || (SIZE >= `SFJ_SIZES)) begin : g_size_check
@@ -25,8 +28,9 @@ module sfj_pu_cov_size #(
   localparam int HALF = `SFJ_HALF(SIZE);
 
   // Find windows clamped at zero and compare their pileup with the sum
-  // The pileup is rebuilt from the row densities of the crossing, so a
-  // pileup above the sum and one exactly equal to it are told apart.
+  // The pileup is rebuilt from the row densities of the crossing and its
+  // half height, so a pileup above the sum and one exactly equal to it are
+  // told apart.
   logic clamped_above;
   logic clamped_equal;
 
@@ -40,14 +44,16 @@ module sfj_pu_cov_size #(
     longint unsigned scaled_sum;
     clamped_above = 1'b0;
     clamped_equal = 1'b0;
+    jet_out = 1'b0;
     /*verilator unroll_disable*/
     for (int i = 0; i < SLOTS; i++) begin
       slot = m_slot[i*PS_W+:PS_W];
       centre = int'(slot[`SFJ_CS_ROW]);
-      known = 1'b1;
+      known = height_known;
       density = 0;
+      if (m_tok[`SFJ_TOK_GVALID] && slot[`SFJ_CS_VALID]) jet_out = height_known;
       /*verilator unroll_disable*/
-      for (int row = centre - HALF; row <= centre + HALF; row++) begin
+      for (int row = centre - int'(height); row <= centre + int'(height); row++) begin
         if ((row >= 0) && (row < ROWS)) begin
           density += longint'(rho[row*RHO_W+:RHO_W]);
           if (!rho_known[row]) known = 1'b0;
@@ -76,6 +82,7 @@ module sfj_pu_cov (
     input logic [                     `SFJ_TOK_W-1:0] s_cond_tok,
     input logic [    `SFJ_GROUP_TOWERS*`SFJ_ET_W-1:0] s_cond_et,
     input logic [                      `SFJ_ET_W-1:0] s_cfg_cap,
+    input logic [                 `SFJ_HEIGHTS_W-1:0] s_cfg_height,
     input logic [                     `SFJ_TOK_W-1:0] m_tok,
     input logic [`SFJ_SIZES*`SFJ_SLOTS*`SFJ_PS_W-1:0] m_slot
 );
@@ -87,18 +94,27 @@ module sfj_pu_cov (
   localparam int GROUP_ROWS = `SFJ_GROUP_ROWS;
   localparam int ET_W = `SFJ_ET_W;
   localparam int RHO_W = `SFJ_RHO_W;
+  localparam int HW = `SFJ_HEIGHT_W;
 
-  // Follow the active cap, loaded with the first slot of a swapping crossing
+  // Follow the active cap and heights, loaded with the first slot of a swapping crossing
   logic [ET_W-1:0] cap;
   logic [ET_W-1:0] cap_now;
+  logic [`SFJ_HEIGHTS_W-1:0] heights;
+  logic [`SFJ_HEIGHTS_W-1:0] heights_now;
   logic cap_load;
 
   assign cap_load = s_cond_tok[`SFJ_TOK_VALID] && s_cond_tok[`SFJ_TOK_FIRST] && s_cond_tok[`SFJ_TOK_SWAP];
   assign cap_now = cap_load ? s_cfg_cap : cap;
+  assign heights_now = cap_load ? s_cfg_height : heights;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) cap <= '0;
-    else if (cap_load) cap <= s_cfg_cap;
+    if (!rst_n) begin
+      cap <= '0;
+      heights <= `SFJ_HEIGHTS_RESET;
+    end else if (cap_load) begin
+      cap <= s_cfg_cap;
+      heights <= s_cfg_height;
+    end
   end
 
   // Take the rounded reciprocal of a tower count
@@ -131,6 +147,7 @@ module sfj_pu_cov (
   logic [ROWS*RHO_W-1:0] rho_bank[2];
   logic [ROWS-1:0] known_bank[2];
   logic [`SFJ_XNUM_W-1:0] xnum_bank[2];
+  logic [`SFJ_HEIGHTS_W-1:0] heights_bank[2];
   logic [`SFJ_XNUM_W-1:0] cond_xnum;
   logic [3:0] cond_group;
   logic cond_bank;
@@ -149,6 +166,7 @@ module sfj_pu_cov (
       known_bank[cond_bank] <= ((cond_group == 4'd0) ? '0 : known_bank[cond_bank]) |
           (ROWS'(4'hF) << (GROUP_ROWS * int'(cond_group)));
       xnum_bank[cond_bank] <= cond_xnum;
+      if (cond_group == 4'd0) heights_bank[cond_bank] <= heights_now;
     end
   end
 
@@ -165,53 +183,120 @@ module sfj_pu_cov (
   logic [ROWS*RHO_W-1:0] rho_out;
   logic [ROWS-1:0] known_out;
 
+  logic [`SFJ_HEIGHTS_W-1:0] heights_out;
+  logic heights_known;
+  logic [`SFJ_SIZES-1:0] jet_out;
+
   logic [`SFJ_XNUM_W-1:0] out_xnum;
 
   assign out_xnum = m_tok[`SFJ_TOK_XNUM];
   assign rho_out = rho_bank[out_xnum[0]];
   assign known_out = (xnum_bank[out_xnum[0]] == out_xnum) ? known_bank[out_xnum[0]] : '0;
+  assign heights_out = heights_bank[out_xnum[0]];
+  assign heights_known = known_out[0];
 
   sfj_pu_cov_size #(
       .SIZE(0)
   ) u_5x5 (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .m_tok    (m_tok),
-      .m_slot   (m_slot[0*SLOTS+:SLOTS]),
-      .rho      (rho_out),
-      .rho_known(known_out)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .m_tok       (m_tok),
+      .m_slot      (m_slot[0*SLOTS+:SLOTS]),
+      .rho         (rho_out),
+      .rho_known   (known_out),
+      .height      (heights_out[0*HW+:HW]),
+      .height_known(heights_known),
+      .jet_out     (jet_out[0])
   );
 
   sfj_pu_cov_size #(
       .SIZE(1)
   ) u_7x7 (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .m_tok    (m_tok),
-      .m_slot   (m_slot[1*SLOTS+:SLOTS]),
-      .rho      (rho_out),
-      .rho_known(known_out)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .m_tok       (m_tok),
+      .m_slot      (m_slot[1*SLOTS+:SLOTS]),
+      .rho         (rho_out),
+      .rho_known   (known_out),
+      .height      (heights_out[1*HW+:HW]),
+      .height_known(heights_known),
+      .jet_out     (jet_out[1])
   );
 
   sfj_pu_cov_size #(
       .SIZE(2)
   ) u_9x9 (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .m_tok    (m_tok),
-      .m_slot   (m_slot[2*SLOTS+:SLOTS]),
-      .rho      (rho_out),
-      .rho_known(known_out)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .m_tok       (m_tok),
+      .m_slot      (m_slot[2*SLOTS+:SLOTS]),
+      .rho         (rho_out),
+      .rho_known   (known_out),
+      .height      (heights_out[2*HW+:HW]),
+      .height_known(heights_known),
+      .jet_out     (jet_out[2])
   );
+
+  // Cover every half height of every size on a jet that leaves the unit
+  // The points sit here rather than in the size instances, because each
+  // size has its own range of heights.
+  c_height_5x5_2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    jet_out[0] && heights_out[0*HW+:HW] == 3'd2);
+
+  c_height_5x5_3 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    jet_out[0] && heights_out[0*HW+:HW] == 3'd3);
+
+  c_height_5x5_4 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    jet_out[0] && heights_out[0*HW+:HW] == 3'd4);
+
+  c_height_5x5_5 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    jet_out[0] && heights_out[0*HW+:HW] == 3'd5);
+
+  c_height_5x5_6 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    jet_out[0] && heights_out[0*HW+:HW] == 3'd6);
+
+  c_height_7x7_3 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    jet_out[1] && heights_out[1*HW+:HW] == 3'd3);
+
+  c_height_7x7_4 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    jet_out[1] && heights_out[1*HW+:HW] == 3'd4);
+
+  c_height_7x7_5 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    jet_out[1] && heights_out[1*HW+:HW] == 3'd5);
+
+  c_height_7x7_6 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    jet_out[1] && heights_out[1*HW+:HW] == 3'd6);
+
+  c_height_9x9_4 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    jet_out[2] && heights_out[2*HW+:HW] == 3'd4);
+
+  c_height_9x9_5 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    jet_out[2] && heights_out[2*HW+:HW] == 3'd5);
+
+  c_height_9x9_6 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    jet_out[2] && heights_out[2*HW+:HW] == 3'd6);
 
 endmodule
 
 bind sfj_pu sfj_pu_cov u_sfj_pu_cov (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .s_cond_tok(s_cond_tok),
-    .s_cond_et (s_cond_et),
-    .s_cfg_cap (s_cfg_cap),
-    .m_tok     (m_tok),
-    .m_slot    (m_slot)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .s_cond_tok  (s_cond_tok),
+    .s_cond_et   (s_cond_et),
+    .s_cfg_cap   (s_cfg_cap),
+    .s_cfg_height(s_cfg_height),
+    .m_tok       (m_tok),
+    .m_slot      (m_slot)
 );
