@@ -82,14 +82,24 @@ test:
 	$(PYTHON) scripts/run_tests.py --tests dv/tests/tests.txt --known dv/tests/known_issues.txt \
 		--out $(BUILD)/test --jobs $(JOBS) --coverage-config $(COVERAGE_CONFIG) $(COVERAGE_BUILDS)
 
-# ET accuracy target, measured on the frames of the accuracy test
+# ET accuracy target, measured on the frames of the accuracy test with
+# square windows and of accuracy_tall with every size at H 6. Both are
+# measured, each with its own figures, and either missing or failing fails
+# the target.
 ACCURACY_SIM ?= verilator
+ACCURACY_TESTS := accuracy accuracy_tall
 
 accuracy:
-	@test -f $(BUILD)/test/accuracy/$(ACCURACY_SIM)/received.txt \
-		|| { echo "accuracy: run the accuracy test first (make test)"; exit 1; }
-	$(PYTHON) dv/model/accuracy.py $(BUILD)/test/accuracy/events.txt \
-		$(BUILD)/test/accuracy/$(ACCURACY_SIM)/received.txt
+	@status=0; \
+	for name in $(ACCURACY_TESTS); do \
+		if ! test -f $(BUILD)/test/$$name/$(ACCURACY_SIM)/received.txt; then \
+			echo "accuracy: FAIL: $$name has no received frames, run the $$name test first (make test)"; \
+			status=1; continue; \
+		fi; \
+		$(PYTHON) dv/model/accuracy.py --name $$name $(BUILD)/test/$$name/events.txt \
+			$(BUILD)/test/$$name/$(ACCURACY_SIM)/received.txt || status=1; \
+	done; \
+	exit $$status
 
 # Coverage
 # Merges the line and branch data of the tb_top runs of the last make test

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """sandflat-jf ET accuracy against double precision
 
-Usage: accuracy.py EVENTS FRAMES
+Usage: accuracy.py [--name TEST] EVENTS FRAMES
 """
 
 import argparse
@@ -67,24 +67,25 @@ def exact_et(raw, config, s, row, col):
 
 def main():
     parser = argparse.ArgumentParser(description="sandflat-jf ET accuracy")
+    parser.add_argument("--name", default="accuracy", help="test whose frames these are, printed on every line")
     parser.add_argument("events")
     parser.add_argument("frames")
     args = parser.parse_args()
 
-    print(f"accuracy: reading {args.events}", flush=True)
+    print(f"{args.name}: reading {args.events}", flush=True)
     model = sfj_model.Model(sfj_events.read(args.events))
     model.run_control()
     starts = {c.start: c for c in model.crossings}
     frames = read_frames(args.frames)
-    print(f"accuracy: {len(frames)} frames in {args.frames}", flush=True)
+    print(f"{args.name}: {len(frames)} frames in {args.frames}", flush=True)
 
     errors = []
     for number, (clock, beats) in enumerate(frames):
         if number and number % 2000 == 0:
-            print(f"accuracy: frame {number}", flush=True)
+            print(f"{args.name}: frame {number}", flush=True)
         crossing = starts.get(clock - sfj_model.FIRST_BEAT)
         if crossing is None:
-            print(f"accuracy: FAIL: the frame in clock {clock} belongs to no issued crossing", flush=True)
+            print(f"{args.name}: FAIL: the frame in clock {clock} belongs to no issued crossing", flush=True)
             return 1
         raw = model.delivered_towers(np.array([crossing.index]))[0]
         config = model.configs[crossing.config]
@@ -92,18 +93,18 @@ def main():
             errors.append(abs(reported - exact_et(raw, config, s, row, col)))
 
     if not errors:
-        print("accuracy: FAIL: no jet was compared", flush=True)
+        print(f"{args.name}: FAIL: no jet was compared", flush=True)
         return 1
     errors = np.array(errors)
     within_1 = float((errors <= 1.0).mean())
     within_2 = float((errors <= 2.0).mean())
-    print(f"accuracy ({MAKE_TARGET}): {len(errors)} jets, largest difference {errors.max():.3f} LSB", flush=True)
-    print(f"accuracy ({MAKE_TARGET}): within 1 LSB {100 * within_1:.3f}% (target {100 * TARGET_1_LSB:.1f}%), "
+    print(f"{args.name} ({MAKE_TARGET}): {len(errors)} jets, largest difference {errors.max():.3f} LSB", flush=True)
+    print(f"{args.name} ({MAKE_TARGET}): within 1 LSB {100 * within_1:.3f}% (target {100 * TARGET_1_LSB:.1f}%), "
           f"within 2 LSB {100 * within_2:.3f}% (target {100 * TARGET_2_LSB:.0f}%)", flush=True)
     if within_1 < TARGET_1_LSB or within_2 < TARGET_2_LSB:
-        print("accuracy: FAIL: target missed", flush=True)
+        print(f"{args.name}: FAIL: target missed", flush=True)
         return 1
-    print("accuracy: PASS", flush=True)
+    print(f"{args.name}: PASS", flush=True)
     return 0
 
 
