@@ -482,6 +482,72 @@ an attempt that started at the last reset edge saw state that the reset had
 just cleared. Every checker now also holds off in that clock, through a
 register of ``rst_n``.
 
+Elongated windows
+~~~~~~~~~~~~~~~~~
+
+The half height H of each size comes from ``WIN_HEIGHT`` and reaches the
+datapath only through a swap, so every test below writes it into the
+shadow copy and swaps it in, at the lock or at an orbit marker. The
+generator runs the model on the event file and confirms the intended cases
+of ``tall_random``, ``tall_eta_edge``, ``tall_saturated``, ``tall_swap``
+and ``tall_reset`` in its candidates and in the height set of each crossing
+before the simulator starts. A case that the model does not confirm stops
+the test as a generator fault.
+
+======================= ===== ============================================================
+Test                    Seed  Stimulus and what it checks
+======================= ===== ============================================================
+``tall_random``         80    A random height set in each of 16 orbits of 12 crossings,
+                              swapped at every marker together with ``PU_CAP``,
+                              ``NOISE_THR`` and the seeds, so that every legal H of every
+                              size is in force at least once. Crossings rotate between
+                              sparse towers, physics with pileup and Gaussian jets, and
+                              dense crossings, with jets long in η in the last two. Every
+                              frame and every ``WIN_HEIGHT`` read is compared.
+``tall_eta_edge``       81    Five height sets that hold every H of every size. A jet of 60
+                              beside an inward neighbour of 30 on each of rows 0 to 6 and
+                              33 to 39, the row beyond every window empty, must be reported
+                              at every size. In the edge band of each size and H, the same
+                              pair with towers of 3 on the one row beyond that size's window
+                              must lose the jet to its neighbour. The crossing of design
+                              review finding 19 (size 0 at H 6, towers of 2 over a noise
+                              threshold of 1, seed threshold 20, a tower of 100 at row 2,
+                              column 10) must report the jet. 212 cases are confirmed.
+``tall_saturated``      82    Every size at H 6. The H 6 window of each size is filled with
+                              saturated towers (119,691 for 9 x 13), with bad towers of 1000,
+                              and with 64 of either, which a 6-bit count would lose. ET edges
+                              one below, at and one above each full-window sum, with a
+                              coefficient of their own per ET bin, make the listed ET show
+                              the exact sum, and the flags show has-saturated and has-bad.
+                              Saturated and bad towers 6 rows from one jet must flag it, and
+                              7 rows from another must not.
+``tall_swap``           83    Four height sets swapped at three markers of a 16-crossing
+                              orbit with ``PU_CAP`` 12, dense crossings in the last
+                              crossing of each orbit and in crossing 0. The generator
+                              confirms that each of these crossings uses one height set and
+                              holds a jet whose window sum differs under the other set, so
+                              a crossing that mixed the two would show in its frame.
+``tall_writes``         84    ``WIN_HEIGHT`` writes with one field below its half width or
+                              above 6 (every such value of every field), writes with
+                              partial strobes whose merged value is or is not legal, strobes
+                              on bits 31:12 only, no strobe, two fields out of range, each
+                              followed by a read. Then writes decided in M+8, M+30 and M+47
+                              of the swap busy window (``PSLVERR``, no effect) and in M+51,
+                              and a legal set swapped in at the next marker and read back.
+``tall_reset``          85    Half heights 6, 5, 4 swapped in at the lock, a 3-clock reset
+                              in traffic, a ``WIN_HEIGHT`` read in the first clock after it
+                              and a relock in the same clock. Registers read their reset
+                              values, and the generator confirms that every crossing after
+                              the relock uses square windows and holds a jet whose window
+                              sum differs under the heights before the reset.
+``full_occupancy_tall`` 86    As ``full_occupancy``, with every size at H 6: latency 39 on
+                              every frame, none lost, every frame matched.
+``accuracy_tall``       87    As ``accuracy``, with every size at H 6 and half of the jets
+                              long in η, for the accuracy target at the largest windows.
+======================= ===== ============================================================
+
+``chip_tall`` is described with the two-instance tests.
+
 Features and risks
 ------------------
 
@@ -547,6 +613,13 @@ Missing HT, its flag and its tables                  ``mht_random``, ``mht_colsu
                                                      ``mht_threshold``, ``chip_mht``       missing-HT cases
 Missing-HT tables in a swap and after reset          ``mht_swap``, ``mht_reset``,          missing-HT cases
                                                      ``full_occupancy``
+Window half heights in the sums, pileup and flags   ``tall_random``, ``tall_saturated``,  model's uniform-filter and pileup
+                                                     ``accuracy_tall``                     checks, elongated-window cases
+Jets in the η edge band at every half height         ``tall_eta_edge``                     elongated-window cases
+Half heights in a swap, after reset, in two          ``tall_swap``, ``tall_reset``,        elongated-window cases
+instances                                            ``chip_tall``
+``WIN_HEIGHT`` range, strobes and busy window        ``tall_writes``                       ``PSLVERR``
+Latency and loss at H 6                              ``full_occupancy_tall``               monitor latency and loss checks
 ==================================================== ===================================== =====================================
 
 Datapath cover points
@@ -691,6 +764,9 @@ fixes it at 39.
 The target (calibrated ET within 1 LSB of a double-precision model for 99.9%
 of the jets and within 2 LSB for all) is measured on the frames that this
 test received by ``make accuracy``, which must run after ``make test``.
+``make accuracy`` measures the same target on ``accuracy_tall`` too and
+prints the figures of each test on lines of their own. ``full_occupancy_tall``
+holds the latency target at H 6 for every size.
 
 Tests that fail for a reason in the design, and checks not yet built, are
 listed in ``dv/tests/known_issues.txt``.
