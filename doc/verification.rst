@@ -482,6 +482,72 @@ an attempt that started at the last reset edge saw state that the reset had
 just cleared. Every checker now also holds off in that clock, through a
 register of ``rst_n``.
 
+Elongated windows
+~~~~~~~~~~~~~~~~~
+
+The half height H of each size comes from ``WIN_HEIGHT`` and reaches the
+datapath only through a swap, so every test below writes it into the
+shadow copy and swaps it in, at the lock or at an orbit marker. The
+generator runs the model on the event file and confirms the intended cases
+of ``tall_random``, ``tall_eta_edge``, ``tall_saturated``, ``tall_swap``
+and ``tall_reset`` in its candidates and in the height set of each crossing
+before the simulator starts. A case that the model does not confirm stops
+the test as a generator fault.
+
+======================= ===== ============================================================
+Test                    Seed  Stimulus and what it checks
+======================= ===== ============================================================
+``tall_random``         80    A random height set in each of 16 orbits of 12 crossings,
+                              swapped at every marker together with ``PU_CAP``,
+                              ``NOISE_THR`` and the seeds, so that every legal H of every
+                              size is in force at least once. Crossings rotate between
+                              sparse towers, physics with pileup and Gaussian jets, and
+                              dense crossings, with jets long in η in the last two. Every
+                              frame and every ``WIN_HEIGHT`` read is compared.
+``tall_eta_edge``       81    Five height sets that hold every H of every size. A jet of 60
+                              beside an inward neighbour of 30 on each of rows 0 to 6 and
+                              33 to 39, the row beyond every window empty, must be reported
+                              at every size. In the edge band of each size and H, the same
+                              pair with towers of 3 on the one row beyond that size's window
+                              must lose the jet to its neighbour. The crossing of design
+                              review finding 19 (size 0 at H 6, towers of 2 over a noise
+                              threshold of 1, seed threshold 20, a tower of 100 at row 2,
+                              column 10) must report the jet. 212 cases are confirmed.
+``tall_saturated``      82    Every size at H 6. The H 6 window of each size is filled with
+                              saturated towers (119,691 for 9 x 13), with bad towers of 1000,
+                              and with 64 of either, which a 6-bit count would lose. ET edges
+                              one below, at and one above each full-window sum, with a
+                              coefficient of their own per ET bin, make the listed ET show
+                              the exact sum, and the flags show has-saturated and has-bad.
+                              Saturated and bad towers 6 rows from one jet must flag it, and
+                              7 rows from another must not.
+``tall_swap``           83    Four height sets swapped at three markers of a 16-crossing
+                              orbit with ``PU_CAP`` 12, dense crossings in the last
+                              crossing of each orbit and in crossing 0. The generator
+                              confirms that each of these crossings uses one height set and
+                              holds a jet whose window sum differs under the other set, so
+                              a crossing that mixed the two would show in its frame.
+``tall_writes``         84    ``WIN_HEIGHT`` writes with one field below its half width or
+                              above 6 (every such value of every field), writes with
+                              partial strobes whose merged value is or is not legal, strobes
+                              on bits 31:12 only, no strobe, two fields out of range, each
+                              followed by a read. Then writes decided in M+8, M+30 and M+47
+                              of the swap busy window (``PSLVERR``, no effect) and in M+51,
+                              and a legal set swapped in at the next marker and read back.
+``tall_reset``          85    Half heights 6, 5, 4 swapped in at the lock, a 3-clock reset
+                              in traffic, a ``WIN_HEIGHT`` read in the first clock after it
+                              and a relock in the same clock. Registers read their reset
+                              values, and the generator confirms that every crossing after
+                              the relock uses square windows and holds a jet whose window
+                              sum differs under the heights before the reset.
+``full_occupancy_tall`` 86    As ``full_occupancy``, with every size at H 6: latency 39 on
+                              every frame, none lost, every frame matched.
+``accuracy_tall``       87    As ``accuracy``, with every size at H 6 and half of the jets
+                              long in η, for the accuracy target at the largest windows.
+======================= ===== ============================================================
+
+``chip_tall`` is described with the two-instance tests.
+
 Features and risks
 ------------------
 
@@ -547,6 +613,13 @@ Missing HT, its flag and its tables                  ``mht_random``, ``mht_colsu
                                                      ``mht_threshold``, ``chip_mht``       missing-HT cases
 Missing-HT tables in a swap and after reset          ``mht_swap``, ``mht_reset``,          missing-HT cases
                                                      ``full_occupancy``
+Window half heights in the sums, pileup and flags   ``tall_random``, ``tall_saturated``,  model's uniform-filter and pileup
+                                                     ``accuracy_tall``                     checks, elongated-window cases
+Jets in the η edge band at every half height         ``tall_eta_edge``                     elongated-window cases
+Half heights in a swap, after reset, in two          ``tall_swap``, ``tall_reset``,        elongated-window cases
+instances                                            ``chip_tall``
+``WIN_HEIGHT`` range, strobes and busy window        ``tall_writes``                       ``PSLVERR``
+Latency and loss at H 6                              ``full_occupancy_tall``               monitor latency and loss checks
 ==================================================== ===================================== =====================================
 
 Datapath cover points
@@ -590,7 +663,7 @@ requires at every pair merge that the jet with the lower η, then the lower
 φ, is listed wherever its tied partner is. ``a_list_sorted`` of
 ``sfj_sort_merge_chk`` checks the order within the list.
 
-Every point applies to every size except two. The missing-HT tables are
+Every point applies to every size except three. The missing-HT tables are
 shared by the sizes, so their swap is one point of ``sfj_mht_cov``. With
 5x5 windows the clipped edge rows (0, 1, 38 and 39) have no neighbour
 outside their own row group, so the seed gate across a row-group boundary
@@ -599,7 +672,9 @@ spacing rule of the local maxima allows 12 candidates in one group at each
 size (two rows three apart, six columns three apart, with seeds that leave
 the empty positions out), the windows of every size are clipped at both η
 edges, and the suspect reach of 9x9 (columns x-6 to x+6) still leaves a
-core column with a lane just outside it on each side.
+core column with a lane just outside it on each side. The half heights
+of the sizes have ranges of their own (2 to 6, 3 to 6 and 4 to 6), so each
+height of each size is one point of ``sfj_pu_cov`` itself.
 
 ================================================= ======================================================================================================================================== =============================================
 Point                                             Reached when                                                                                                                             Test that hits it
@@ -622,6 +697,18 @@ Point                                             Reached when                  
 ``sfj_lmax_cov`` ``c_eta_band_bottom``            A candidate in rows 34 to 39, the bottom η edge band of the tallest window                                                               ``tall_eta_edge``
 ``sfj_pu_cov`` ``c_clamp_above``                  A window with a non-zero sum leaves the pileup unit with ET_sub 0, and its pileup is above W * 2^14                                      ``pileup_above``, ``maxima_edges``
 ``sfj_pu_cov`` ``c_clamp_equal``                  The same with a pileup of exactly W * 2^14                                                                                               ``maxima_edges``
+``sfj_pu_cov`` ``c_height_5x5_2``                 A 5x5 jet leaves the pileup unit in a crossing whose active half height of its size is 2                                                 ``tall_random``
+``sfj_pu_cov`` ``c_height_5x5_3``                 The same for 5x5 and half height 3                                                                                                       ``tall_random``
+``sfj_pu_cov`` ``c_height_5x5_4``                 The same for 5x5 and half height 4                                                                                                       ``tall_random``
+``sfj_pu_cov`` ``c_height_5x5_5``                 The same for 5x5 and half height 5                                                                                                       ``tall_random``
+``sfj_pu_cov`` ``c_height_5x5_6``                 The same for 5x5 and half height 6                                                                                                       ``tall_random``
+``sfj_pu_cov`` ``c_height_7x7_3``                 The same for 7x7 and half height 3                                                                                                       ``tall_random``
+``sfj_pu_cov`` ``c_height_7x7_4``                 The same for 7x7 and half height 4                                                                                                       ``tall_random``
+``sfj_pu_cov`` ``c_height_7x7_5``                 The same for 7x7 and half height 5                                                                                                       ``tall_random``
+``sfj_pu_cov`` ``c_height_7x7_6``                 The same for 7x7 and half height 6                                                                                                       ``tall_random``
+``sfj_pu_cov`` ``c_height_9x9_4``                 The same for 9x9 and half height 4                                                                                                       ``tall_random``
+``sfj_pu_cov`` ``c_height_9x9_5``                 The same for 9x9 and half height 5                                                                                                       ``tall_random``
+``sfj_pu_cov`` ``c_height_9x9_6``                 The same for 9x9 and half height 6                                                                                                       ``tall_random``
 ``sfj_cal_cov`` ``c_et_bin0``                     ET bin 0 selected from the active edges                                                                                                  ``lone_tower``
 ``sfj_cal_cov`` ``c_et_bin1``                     ET bin 1 selected from the active edges                                                                                                  ``random``
 ``sfj_cal_cov`` ``c_et_bin2``                     ET bin 2 selected from the active edges                                                                                                  ``random``
@@ -654,6 +741,8 @@ Point                                             Reached when                  
 ``sfj_tx_cov`` ``c_swap_badcrc``                  A crossing that swaps in the new configuration has a bad CRC                                                                             ``swap_badcrc``
 ``sfj_ttc_cov`` ``c_swap_req_disabled``           ``SWAP_REQ`` acts while ``swap_enable`` is low                                                                                           ``eta_edge``
 ``sfj_ttc_cov`` ``c_swap_held``                   An orbit marker arrives with a swap pending and ``swap_enable`` low                                                                      ``swap_enable``
+``sfj_csr_cov`` ``c_height_illegal_refused``      A ``WIN_HEIGHT`` write with a field out of range ends with PSLVERR while the swap is idle                                                ``tall_writes``
+``sfj_csr_cov`` ``c_height_busy_refused``         A ``WIN_HEIGHT`` write ends with PSLVERR because ``STATUS.SWAP_BUSY`` is high                                                            ``tall_writes``
 ``sfj_mht_cov`` ``c_all_columns``                 Every core column holds a counted jet of the size in one crossing                                                                        ``mht_swap``
 ``sfj_mht_cov`` ``c_coef_min``                    A non-zero column sum is multiplied by a table entry of -2.0 (``0x800``)                                                                 ``mht_random``, ``mht_colsum``
 ``sfj_mht_cov`` ``c_coef_max``                    The same with an entry of 2047/1024 (``0x7FF``)                                                                                          ``mht_random``, ``mht_colsum``
@@ -675,6 +764,9 @@ fixes it at 39.
 The target (calibrated ET within 1 LSB of a double-precision model for 99.9%
 of the jets and within 2 LSB for all) is measured on the frames that this
 test received by ``make accuracy``, which must run after ``make test``.
+``make accuracy`` measures the same target on ``accuracy_tall`` too and
+prints the figures of each test on lines of their own. ``full_occupancy_tall``
+holds the latency target at H 6 for every size.
 
 Tests that fail for a reason in the design, and checks not yet built, are
 listed in ``dv/tests/known_issues.txt``.
@@ -726,12 +818,16 @@ Scenario              Seed  Stimulus
                             loaded with the 16 of its own core, and ``SUM_THR`` swapped in
                             at the lock, then the crossings of ``chip_clean`` and 24
                             random ones
+``chip_tall``         88    Half heights 6, 4, 5 swapped in at the lock and 3, 6, 6 at the
+                            next marker of a 32-crossing orbit, the crossings of
+                            ``chip_clean`` in both, random planes with jets long in η
+                            between them
 ===================== ===== ==============================================================
 
 The generator keeps at most 12 candidates of a size in each instance's core
 for the clean scenarios, and at most 9 of the clean plane for the error
 scenarios, so every candidate is listed. The reset configuration, or in
-``chip_swap`` and ``chip_mht`` the configuration in force, has ``PU_CAP`` = 0, so the
+``chip_swap``, ``chip_mht`` and ``chip_tall`` the configuration in force, has ``PU_CAP`` = 0, so the
 subtracted ET equals the window sum in both instances.
 
 Checks
@@ -744,7 +840,7 @@ ends with ``TEST PASSED <name>`` only when both instances pass.
 ``dv/model/check_chip.py`` then reads ``global.npz`` and both received-frame
 files and checks, without the model:
 
-* for ``chip_clean``, ``chip_swap`` and ``chip_mht``, that the jets reported by A and B
+* for ``chip_clean``, ``chip_swap``, ``chip_mht`` and ``chip_tall``, that the jets reported by A and B
   together equal the local maxima of the 44-column plane at global columns
   6 to 37, size by size and crossing by crossing, each reported exactly
   once and by the instance that owns the column, with the calibrated ET,
@@ -766,7 +862,8 @@ files and checks, without the model:
   beat 0 equal the injected faults.
 
 The local maxima are found by a plain search of the 24 neighbours on window
-sums built from shifted additions, with windows clipped at the η edges. The
+sums built from shifted additions, with windows of the active heights
+clipped at the η edges. The
 script prints what it compared and fails when no crossing or no jet was
 compared. Frames of crossings issued after the last slot carry no event
 data and are not compared.
