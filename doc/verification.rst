@@ -950,6 +950,7 @@ Proof                    Unit                  Kind         Depth  Solver       
 ``merge_net_list3``      ``sfj_merge_net``     k-induction  8      Yices            4 s (5 s)
 ``merge_net_list4``      ``sfj_merge_net``     k-induction  8      Yices            9 s (12 s)
 ``merge_net_list6``      ``sfj_merge_net``     k-induction  10     Bitwuzla         100 s (96 s)
+``lbuf_rows``            ``sfj_lbuf``          Bounded      30     ABC (bmc3)       126-136 s (127-135 s)
 ======================== ===================== ============ ====== ================ =======================
 
 The ``merge_net`` proofs take the merger's network module at lists of 3, 4
@@ -1051,6 +1052,29 @@ then be the word s+1 clocks after the header, and zero when the lane
 entered no frame, and the flags must report a missing header or a mismatch
 as the specification states. Depth 40 covers a lock, the data of the first
 crossings and their flags.
+
+``lbuf_rows`` runs ``sfj_lbuf`` unchanged on a narrow sector, set up by the
+``sfj_defs_small.vh`` of its folder: 2 columns, a 2-bit sum table, 1-bit
+counts, a 1-bit central ET and one window column. Every column and bit of a
+row takes the same select, so the row logic does not depend on these
+sizes. The tokens follow the frame of the unit input, and the register
+block may offer any legal height set in any clock. The harness watches one
+free row of the sector, fixed for the trace, records it when its row group
+arrives and counts it as known until the next crossing starts. For every
+window group g, size and row r of the group, with centre row c = 4g+2+r and
+the active H of the harness's own copy, the bottom row must be the watched
+record whenever min(c+H, 39) is the watched row, and the top row must be
+zero when max(c-H, 0)-1 is -1 and the watched record when it is the watched
+row. The central ET and seed bits must be the watched record when c is the
+watched row and zero for centre rows outside 0 to 39. The data of every row
+are free, so a select of any other row, or of a row of another crossing,
+shows on some watched row. The harness also checks the token rewrite and
+that the unit's active heights equal its own copy. Depth 30 covers a reset,
+two crossings back to back with a height swap at each, and the last slot of
+the second. The proof is bounded, so a fault that first shows after step 30
+is not found by it. The same comparison runs at the full size in every
+simulation, as ``rows_bottom_top`` and ``centre_rows`` of ``sfj_lbuf_chk``.
+It uses ABC's ``bmc3`` because Yices took about 45 s a step by step 6.
 
 ``sort_merge`` proves the running merge at a reduced size, through its
 ports: a list of 4 instead of 12 (``sfj_defs_small.vh`` redefines
@@ -1298,6 +1322,12 @@ Bug                      Change in the copy                           Proof that
 ``lmax_top_reversed``    Part 3 of the comparison in                  ``lmax_order``, row 2          102 s (84 s)
                          ``sfj_lmax_size`` is reversed, so the lower
                          sum wins there
+``lbuf_bot_unclipped``   ``sfj_lbuf_select`` clips a bottom row of    ``lbuf_rows``                  34 s (35 s)
+                         40 to 39 no longer
+``lbuf_top_zero_read``   A window with c-H = 0 reads row -1 from the  ``lbuf_rows``                  14 s (14 s)
+                         buffer, a row of another crossing
+``lbuf_centre_kept``     Centre rows -2 and -1 keep the central ET    ``lbuf_rows``                  18 s (15 s)
+                         of the crossing before
 ======================== ============================================ ============================== ==============
 
 Two more deliberate test bugs break the merger's network:
