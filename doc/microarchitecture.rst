@@ -43,9 +43,11 @@ spy_slot   27:25     Spy ring slot of the crossing
 ========== ========= ==========================================================
 
 The look-ahead stages rewrite ``gvalid`` and ``group``. Up to sat, slot j
-carries group j (slots 0 to 9). lbuf and win carry group j in slot j+1
-(slots 1 to 10). lmax and every later stage carry group j in slot j+2
-(slots 2 to 11). A group never moves into a slot of another crossing.
+carries group j (slots 0 to 9). lbuf and win carry window group g in slot
+g+2 (slots 1 to 11, window groups -1 to 9), as a 4-bit two's complement
+number with ``4'hF`` for -1, and slot 0 has ``gvalid`` low. Window group g
+holds centre rows 4g+2 to 4g+5. lmax and every later stage carry row group
+j in slot j+2 (slots 2 to 11). A group never moves into a slot of another crossing.
 
 Units load their active configuration from the shadow copy of ``sfj_csr``
 when they hold a token with ``valid``, ``first`` and ``swap`` set.
@@ -65,8 +67,8 @@ ttc token       n/a      P+9+s            none (rx adds the data)
 rx              3        P+10+s           s
 cond            1        P+11+s           s
 sat             4        P+15+s           s
-lbuf            1        P+16+s           s-1
-win             2        P+18+s           s-1
+lbuf            1        P+16+s           window group s-2
+win             2        P+18+s           window group s-2
 lmax            2        P+20+s           s-2
 sort.compact    3        P+23+s           s-2
 pu (subtract)   2        P+25+s           s-2
@@ -222,7 +224,7 @@ cond           conditioned ET (112 x 10), saturated and bad flags (112 each),
 sat            ET table rows (112 x 17), saturated and bad counts (112 x 7 each),
                central ET and seed bits passed through
 lbuf           per size and centre row, the bottom and top table rows (3 x 4 x 28
-               of each table), central ET and seed bits of the group
+               of each table), central ET and seed bits of the window group
 win            window sums (3 x 80 x 17), has-saturated and has-bad (3 x 80),
                central ET and seed bits
 lmax           candidate bits (3 x 64), window sum and flags of each core position
@@ -235,10 +237,23 @@ mht            per size MHTx and MHTy (3 x 33, two's complement), saturated flag
 tx             output frame
 ============== ==================================================================
 
-The bottom row selected by lbuf for size h and centre row c is
-``min(c+h, 39)``. The top row is ``max(c-h, 0) - 1``, and row -1 reads as
-zero. lbuf holds groups j+1, j and j-1 and the last row of group j-2 while
-it selects for group j.
+The bottom row selected by lbuf for size s and centre row c is
+``min(c+H, 39)``, with H the active half height of the size. The top row is
+``max(c-H, 0) - 1``, and row -1 reads as zero. While it selects for window
+group j, lbuf holds the 17 rows from 4j-5 to 4j+11: its input group j+2,
+groups j+1, j and j-1 and the last row of group j-2. Clipping keeps every
+selected row inside rows 0 to 39 of the crossing, so a held row of the
+crossing before or a flush slot is never selected. Centre rows -2, -1, 40
+and 41 leave with central ET and seed bits zero.
+
+The select of each bottom and top row is one-hot over the rows that some
+window group and legal H can reach (at most six), and it is registered a
+clock ahead. It is decoded from the slot of the input token plus one and
+from the heights that the unit will hold in the next clock, so the output
+register is fed by an AND-OR of the held rows alone. lbuf loads its active
+heights from ``s_cfg_height`` with the input token that has ``valid``,
+``first`` and ``swap`` set, so every slot of a crossing uses one height set.
+win reads no group number and is unchanged.
 
 lmax decides row group j (rows 4j to 4j+3) in the clock in which window
 group j arrives. It keeps rows 2 and 3 of window group j-1 (rows 4j and
