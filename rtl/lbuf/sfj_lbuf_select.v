@@ -30,6 +30,9 @@ module sfj_lbuf_select #(
   // input group j+2
   localparam integer BEHIND = GROUP_ROWS + 1;
   localparam integer POSITIONS = BEHIND + 3 * GROUP_ROWS;
+  localparam integer GROUP_CHOICES = LAST_GROUP + 2;
+  localparam integer HEIGHT_CHOICES = 1 << HEIGHT_W;
+  localparam integer PAIRS = GROUP_CHOICES * HEIGHT_CHOICES;
 
   // Find the position of the bottom row, min(c+H, 39)
   function automatic integer bottom_position;
@@ -57,21 +60,23 @@ module sfj_lbuf_select #(
     end
   endfunction
 
-  // Mark the positions that some window group and legal height can select
-  function automatic [POSITIONS-1:0] reach;
+  // Mark the window groups and legal heights that select one position
+  // Bit (g+1)*8+H is set when window group g at half height H selects it.
+  function automatic [PAIRS-1:0] pairs_of;
     input integer half;
     input integer window_row;
     input integer top_side;
+    input integer target;
     integer group;
     integer height;
-    integer position;
+    integer at;
     begin
-      reach = {POSITIONS{1'b0}};
+      pairs_of = {PAIRS{1'b0}};
       for (group = -1; group <= LAST_GROUP; group = group + 1) begin
         for (height = half; height <= HEIGHT_MAX; height = height + 1) begin
-          position = top_side != 0 ? top_position(group, window_row, height) :
+          at = top_side != 0 ? top_position(group, window_row, height) :
               bottom_position(group, window_row, height);
-          if (position >= 0) reach[position] = 1'b1;
+          if (at == target) pairs_of[(group+1)*HEIGHT_CHOICES+height] = 1'b1;
         end
       end
     end
@@ -96,42 +101,57 @@ module sfj_lbuf_select #(
     older_reg    <= previous_reg[(GROUP_ROWS-1)*ROW_W+:ROW_W];
   end
 
-  genvar size, row;
+  // Decode the window group of the next clock, -1 to 9
+  wire [GROUP_CHOICES-1:0] group_hit;
+
+  genvar choice, size, row, position;
   generate
+    for (choice = 0; choice < GROUP_CHOICES; choice = choice + 1) begin : g_group
+      localparam integer WRAPPED = (choice + 15) % 16;
+      localparam [3:0] CODE = WRAPPED[3:0];
+
+      assign group_hit[choice] = s_select_live & (s_select_group == CODE);
+    end
+
     for (size = 0; size < SIZES; size = size + 1) begin : g_size
       localparam integer HALF = `SFJ_HALF(size);
 
       wire [HEIGHT_W-1:0] height = s_select_height[size*HEIGHT_W+:HEIGHT_W];
+      wire [HEIGHT_CHOICES-1:0] height_hit;
+      wire [PAIRS-1:0] pair_hit;
+
+      for (choice = 0; choice < HEIGHT_CHOICES; choice = choice + 1) begin : g_height
+        localparam [HEIGHT_W-1:0] CODE = choice;
+
+        assign height_hit[choice] = height == CODE;
+      end
+
+      for (choice = 0; choice < PAIRS; choice = choice + 1) begin : g_pair
+        assign pair_hit[choice] = group_hit[choice/HEIGHT_CHOICES] &
+            height_hit[choice%HEIGHT_CHOICES];
+      end
 
       for (row = 0; row < GROUP_ROWS; row = row + 1) begin : g_row
         localparam integer OUT = (size * GROUP_ROWS + row) * ROW_W;
-        localparam [POSITIONS-1:0] BOT_REACH = reach(HALF, row, 0);
-        localparam [POSITIONS-1:0] TOP_REACH = reach(HALF, row, 1);
 
-        reg     [POSITIONS-1:0] bot_select_next;
-        reg     [POSITIONS-1:0] top_select_next;
+        wire    [POSITIONS-1:0] bot_select_next;
+        wire    [POSITIONS-1:0] top_select_next;
         reg     [POSITIONS-1:0] bot_select_reg;
         reg     [POSITIONS-1:0] top_select_reg;
         reg     [    ROW_W-1:0] bot_row;
         reg     [    ROW_W-1:0] top_row;
-        integer                 group;
-        integer                 bot_at;
-        integer                 top_at;
-        integer                 decode_at;
         integer                 mux_at;
 
         // Decode the rows of the next window group
         // The select is registered a clock ahead from the predicted group and
         // the height set of the next clock, so that only an AND-OR of at most
         // six rows sits in front of the output register.
-        always @* begin
-          group  = (s_select_group == 4'hF) ? -1 : $signed({{(32 - 4) {1'b0}}, s_select_group});
-          bot_at = bottom_position(group, row, $signed({{(32 - HEIGHT_W) {1'b0}}, height}));
-          top_at = top_position(group, row, $signed({{(32 - HEIGHT_W) {1'b0}}, height}));
-          for (decode_at = 0; decode_at < POSITIONS; decode_at = decode_at + 1) begin
-            bot_select_next[decode_at] = s_select_live & (bot_at == decode_at) & BOT_REACH[decode_at];
-            top_select_next[decode_at] = s_select_live & (top_at == decode_at) & TOP_REACH[decode_at];
-          end
+        for (position = 0; position < POSITIONS; position = position + 1) begin : g_position
+          localparam [PAIRS-1:0] BOT_PAIRS = pairs_of(HALF, row, 0, position);
+          localparam [PAIRS-1:0] TOP_PAIRS = pairs_of(HALF, row, 1, position);
+
+          assign bot_select_next[position] = |(pair_hit & BOT_PAIRS);
+          assign top_select_next[position] = |(pair_hit & TOP_PAIRS);
         end
 
         always @(posedge clk) begin
@@ -149,10 +169,8 @@ module sfj_lbuf_select #(
           bot_row = {ROW_W{1'b0}};
           top_row = {ROW_W{1'b0}};
           for (mux_at = 0; mux_at < POSITIONS; mux_at = mux_at + 1) begin
-            bot_row = bot_row |
-                ({ROW_W{bot_select_reg[mux_at] & BOT_REACH[mux_at]}} & rows[mux_at*ROW_W+:ROW_W]);
-            top_row = top_row |
-                ({ROW_W{top_select_reg[mux_at] & TOP_REACH[mux_at]}} & rows[mux_at*ROW_W+:ROW_W]);
+            bot_row = bot_row | ({ROW_W{bot_select_reg[mux_at]}} & rows[mux_at*ROW_W+:ROW_W]);
+            top_row = top_row | ({ROW_W{top_select_reg[mux_at]}} & rows[mux_at*ROW_W+:ROW_W]);
           end
         end
 
