@@ -950,7 +950,7 @@ Proof                    Unit                  Kind         Depth  Solver       
 ``merge_net_list3``      ``sfj_merge_net``     k-induction  8      Yices            4 s (5 s)
 ``merge_net_list4``      ``sfj_merge_net``     k-induction  8      Yices            9 s (12 s)
 ``merge_net_list6``      ``sfj_merge_net``     k-induction  10     Bitwuzla         100 s (96 s)
-``lbuf_rows``            ``sfj_lbuf``          Bounded      30     ABC (bmc3)       126-136 s (127-135 s)
+``lbuf_rows``            ``sfj_lbuf``          Bounded      30     ABC (bmc3)       48-53 s (47-50 s)
 ======================== ===================== ============ ====== ================ =======================
 
 The ``merge_net`` proofs take the merger's network module at lists of 3, 4
@@ -1074,7 +1074,9 @@ two crossings back to back with a height swap at each, and the last slot of
 the second. The proof is bounded, so a fault that first shows after step 30
 is not found by it. The same comparison runs at the full size in every
 simulation, as ``rows_bottom_top`` and ``centre_rows`` of ``sfj_lbuf_chk``.
-It uses ABC's ``bmc3`` because Yices took about 45 s a step by step 6.
+It uses ABC's ``bmc3`` because Yices took about 45 s a step by step 6 on
+an earlier form of the select decode. Its run times were measured with
+``dv/formal/run_formal.py --only lbuf_rows --jobs 2``.
 
 ``sort_merge`` proves the running merge at a reduced size, through its
 ports: a list of 4 instead of 12 (``sfj_defs_small.vh`` redefines
@@ -1322,11 +1324,11 @@ Bug                      Change in the copy                           Proof that
 ``lmax_top_reversed``    Part 3 of the comparison in                  ``lmax_order``, row 2          102 s (84 s)
                          ``sfj_lmax_size`` is reversed, so the lower
                          sum wins there
-``lbuf_bot_unclipped``   ``sfj_lbuf_select`` clips a bottom row of    ``lbuf_rows``                  34 s (35 s)
+``lbuf_bot_unclipped``   ``sfj_lbuf_select`` clips a bottom row of    ``lbuf_rows``                  20 s (17 s)
                          40 to 39 no longer
-``lbuf_top_zero_read``   A window with c-H = 0 reads row -1 from the  ``lbuf_rows``                  14 s (14 s)
+``lbuf_top_zero_read``   A window with c-H = 0 reads row -1 from the  ``lbuf_rows``                  15 s (12 s)
                          buffer, a row of another crossing
-``lbuf_centre_kept``     Centre rows -2 and -1 keep the central ET    ``lbuf_rows``                  18 s (15 s)
+``lbuf_centre_kept``     Centre rows -2 and -1 keep the central ET    ``lbuf_rows``                  15 s (12 s)
                          of the crossing before
 ======================== ============================================ ============================== ==============
 
