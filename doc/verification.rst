@@ -921,7 +921,9 @@ exactly as :doc:`interface` states, that a lane receiver takes only a
 valid header and delivers zero for a zeroed lane, that no two local
 maxima of one size lie within 2 rows and 2 columns of each other, and that
 a local maximum is found exactly where the rule of the specification puts
-it, with the right key winning every comparison. Each
+it, with the right key winning every comparison. A bounded proof shows that
+the row buffer selects the bottom and top rows that the active half heights
+give, from its own crossing only. Each
 proof has a harness in ``dv/formal/<name>/<name>_fv.sv`` that instantiates
 the unit unchanged, constrains its inputs with assumptions and compares it
 with a model written from the specification, using immediate assertions.
