@@ -45,13 +45,14 @@ def condition(raw, noise, mask):
     return et, saturated, bad
 
 
-def window_sum(values, h, H):
-    """Sum over rows c-H to c+H (clipped) and columns x-h to x+h, by shifted adds."""
+def window_sum(values, h, height=None):
+    """Sum over rows c-H to c+H (clipped) and columns x-h to x+h, by shifted adds; H is h unless given."""
+    height = h if height is None else height
     rows, cols = values.shape[-2:]
-    padded = np.zeros(values.shape[:-2] + (rows + 2 * H, cols + 2 * h), np.int64)
-    padded[..., H : H + rows, h : h + cols] = values
+    padded = np.zeros(values.shape[:-2] + (rows + 2 * height, cols + 2 * h), np.int64)
+    padded[..., height : height + rows, h : h + cols] = values
     total = np.zeros(values.shape, np.int64)
-    for dr in range(2 * H + 1):
+    for dr in range(2 * height + 1):
         for dx in range(2 * h + 1):
             total += padded[..., dr : dr + rows, dx : dx + cols]
     return total
@@ -105,11 +106,10 @@ def reference(plane, config, columns=GLOBAL_CORE):
     et, saturated, bad = condition(plane, config["noise"], config["mask"])
     jets = {}
     for s in range(SIZES):
-        h = HALF[s]
-        H = int(config["height"][s])
-        sums = window_sum(et, h, H)
-        has_saturated = window_sum(saturated.astype(np.int64), h, H) > 0
-        has_bad = window_sum(bad.astype(np.int64), h, H) > 0
+        h, height = HALF[s], int(config["height"][s])
+        sums = window_sum(et, h, height)
+        has_saturated = window_sum(saturated.astype(np.int64), h, height) > 0
+        has_bad = window_sum(bad.astype(np.int64), h, height) > 0
         found = candidates(et, sums, config["seed"][s], columns)
         for c, x in zip(*np.nonzero(found)):
             w = int(sums[c, x])
@@ -275,9 +275,8 @@ class Checker:
     def crossing(self, slot, frames_by_instance, strict):
         d = self.data
         plane = d["towers"][slot]
-        config = self.config(slot)
-        ref = reference(plane, config)
-        _, _, bad = condition(plane, 0, config["mask"])
+        ref = reference(plane, self.config(slot))
+        _, _, bad = condition(plane, 0, self.config(slot)["mask"])
         reported = {}
         full = np.zeros((2, SIZES), bool)
         for instance, beats in enumerate(frames_by_instance):
@@ -298,8 +297,7 @@ class Checker:
 
         for position, reports in sorted(reported.items()):
             s, row, x = position
-            h = HALF[s]
-            H = int(config["height"][s])
+            h, height = HALF[s], int(self.config(slot)["height"][s])
             owner = 0 if x <= CORE_LAST else 1
             expected = ref.get(position)
             for instance, entry, et, sat, suspect in reports:
@@ -311,7 +309,7 @@ class Checker:
 
                 # Suspect rule of the instance that reported it
                 errors = self.reach_errors(instance, slot, x, h, ("missing", "mismatch", "badcrc"))
-                window_bad = bool(bad[max(row - H, 0) : row + H + 1, x - h : x + h + 1].any())
+                window_bad = bool(bad[max(row - height, 0) : row + height + 1, x - h : x + h + 1].any())
                 rule = window_bad or bool(errors)
                 if suspect != rule:
                     self.fail(f"{text}: suspect {int(suspect)}, the rule gives {int(rule)} "
