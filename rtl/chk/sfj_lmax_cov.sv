@@ -48,7 +48,7 @@ module sfj_lmax_cov_size #(
     end
   end
 
-  // Row group j is decided when window group j follows window group j-1
+  // Find whether row group j follows from window groups j-1 and j
   wire [3:0] arriving_group = s_tok[`SFJ_TOK_GROUP];
   wire linked = held_valid && s_tok[`SFJ_TOK_GVALID] && (int'(arriving_group) < GROUPS) &&
       (arriving_group == held_group + 4'd1) && (s_tok[`SFJ_TOK_XNUM] == held_xnum);
