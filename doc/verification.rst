@@ -666,6 +666,8 @@ Point                                             Reached when                  
 ``sfj_tx_cov`` ``c_swap_badcrc``                  A crossing that swaps in the new configuration has a bad CRC                                                                             ``swap_badcrc``
 ``sfj_ttc_cov`` ``c_swap_req_disabled``           ``SWAP_REQ`` acts while ``swap_enable`` is low                                                                                           ``eta_edge``
 ``sfj_ttc_cov`` ``c_swap_held``                   An orbit marker arrives with a swap pending and ``swap_enable`` low                                                                      ``swap_enable``
+``sfj_csr_cov`` ``c_height_illegal_refused``      A ``WIN_HEIGHT`` write with a field out of range ends with PSLVERR while the swap is idle                                                ``tall_writes``
+``sfj_csr_cov`` ``c_height_busy_refused``         A ``WIN_HEIGHT`` write ends with PSLVERR because ``STATUS.SWAP_BUSY`` is high                                                            ``tall_writes``
 ``sfj_mht_cov`` ``c_all_columns``                 Every core column holds a counted jet of the size in one crossing                                                                        ``mht_swap``
 ``sfj_mht_cov`` ``c_coef_min``                    A non-zero column sum is multiplied by a table entry of -2.0 (``0x800``)                                                                 ``mht_random``, ``mht_colsum``
 ``sfj_mht_cov`` ``c_coef_max``                    The same with an entry of 2047/1024 (``0x7FF``)                                                                                          ``mht_random``, ``mht_colsum``
@@ -738,12 +740,15 @@ Scenario              Seed  Stimulus
                             loaded with the 16 of its own core, and ``SUM_THR`` swapped in
                             at the lock, then the crossings of ``chip_clean`` and 24
                             random ones
+``chip_tall``         36    Window heights 5, 6, 5 swapped in at the lock and 6, 4, 6 at
+                            the next marker, each orbit with the crossings of
+                            ``chip_clean`` and 20 random ones
 ===================== ===== ==============================================================
 
 The generator keeps at most 12 candidates of a size in each instance's core
 for the clean scenarios, and at most 9 of the clean plane for the error
 scenarios, so every candidate is listed. The reset configuration, or in
-``chip_swap`` and ``chip_mht`` the configuration in force, has ``PU_CAP`` = 0, so the
+``chip_swap``, ``chip_mht`` and ``chip_tall`` the configuration in force, has ``PU_CAP`` = 0, so the
 subtracted ET equals the window sum in both instances.
 
 Checks
@@ -756,7 +761,7 @@ ends with ``TEST PASSED <name>`` only when both instances pass.
 ``dv/model/check_chip.py`` then reads ``global.npz`` and both received-frame
 files and checks, without the model:
 
-* for ``chip_clean``, ``chip_swap`` and ``chip_mht``, that the jets reported by A and B
+* for ``chip_clean``, ``chip_swap``, ``chip_mht`` and ``chip_tall``, that the jets reported by A and B
   together equal the local maxima of the 44-column plane at global columns
   6 to 37, size by size and crossing by crossing, each reported exactly
   once and by the instance that owns the column, with the calibrated ET,
@@ -778,7 +783,8 @@ files and checks, without the model:
   beat 0 equal the injected faults.
 
 The local maxima are found by a plain search of the 24 neighbours on window
-sums built from shifted additions, with windows clipped at the η edges. The
+sums built from shifted additions, with windows of the active heights
+clipped at the η edges. The
 script prints what it compared and fails when no crossing or no jet was
 compared. Frames of crossings issued after the last slot carry no event
 data and are not compared.
