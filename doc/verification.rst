@@ -482,6 +482,72 @@ an attempt that started at the last reset edge saw state that the reset had
 just cleared. Every checker now also holds off in that clock, through a
 register of ``rst_n``.
 
+Elongated windows
+~~~~~~~~~~~~~~~~~
+
+The half height H of each size comes from ``WIN_HEIGHT`` and reaches the
+datapath only through a swap, so every test below writes it into the
+shadow copy and swaps it in, at the lock or at an orbit marker. The
+generator runs the model on the event file and confirms the intended cases
+of ``tall_random``, ``tall_eta_edge``, ``tall_saturated``, ``tall_swap``
+and ``tall_reset`` in its candidates and in the height set of each crossing
+before the simulator starts. A case that the model does not confirm stops
+the test as a generator fault.
+
+======================= ===== ============================================================
+Test                    Seed  Stimulus and what it checks
+======================= ===== ============================================================
+``tall_random``         80    A random height set in each of 16 orbits of 12 crossings,
+                              swapped at every marker together with ``PU_CAP``,
+                              ``NOISE_THR`` and the seeds, so that every legal H of every
+                              size is in force at least once. Crossings rotate between
+                              sparse towers, physics with pileup and Gaussian jets, and
+                              dense crossings, with jets long in η in the last two. Every
+                              frame and every ``WIN_HEIGHT`` read is compared.
+``tall_eta_edge``       81    Five height sets that hold every H of every size. A jet of 60
+                              beside an inward neighbour of 30 on each of rows 0 to 6 and
+                              33 to 39, the row beyond every window empty, must be reported
+                              at every size. In the edge band of each size and H, the same
+                              pair with towers of 3 on the one row beyond that size's window
+                              must lose the jet to its neighbour. The crossing of design
+                              review finding 19 (size 0 at H 6, towers of 2 over a noise
+                              threshold of 1, seed threshold 20, a tower of 100 at row 2,
+                              column 10) must report the jet. 212 cases are confirmed.
+``tall_saturated``      82    Every size at H 6. The H 6 window of each size is filled with
+                              saturated towers (119,691 for 9 x 13), with bad towers of 1000,
+                              and with 64 of either, which a 6-bit count would lose. ET edges
+                              one below, at and one above each full-window sum, with a
+                              coefficient of their own per ET bin, make the listed ET show
+                              the exact sum, and the flags show has-saturated and has-bad.
+                              Saturated and bad towers 6 rows from one jet must flag it, and
+                              7 rows from another must not.
+``tall_swap``           83    Four height sets swapped at three markers of a 16-crossing
+                              orbit with ``PU_CAP`` 12, dense crossings in the last
+                              crossing of each orbit and in crossing 0. The generator
+                              confirms that each of these crossings uses one height set and
+                              holds a jet whose window sum differs under the other set, so
+                              a crossing that mixed the two would show in its frame.
+``tall_writes``         84    ``WIN_HEIGHT`` writes with one field below its half width or
+                              above 6 (every such value of every field), writes with
+                              partial strobes whose merged value is or is not legal, strobes
+                              on bits 31:12 only, no strobe, two fields out of range, each
+                              followed by a read. Then writes decided in M+8, M+30 and M+47
+                              of the swap busy window (``PSLVERR``, no effect) and in M+51,
+                              and a legal set swapped in at the next marker and read back.
+``tall_reset``          85    Half heights 6, 5, 4 swapped in at the lock, a 3-clock reset
+                              in traffic, a ``WIN_HEIGHT`` read in the first clock after it
+                              and a relock in the same clock. Registers read their reset
+                              values, and the generator confirms that every crossing after
+                              the relock uses square windows and holds a jet whose window
+                              sum differs under the heights before the reset.
+``full_occupancy_tall`` 86    As ``full_occupancy``, with every size at H 6: latency 39 on
+                              every frame, none lost, every frame matched.
+``accuracy_tall``       87    As ``accuracy``, with every size at H 6 and half of the jets
+                              long in η, for the accuracy target at the largest windows.
+======================= ===== ============================================================
+
+``chip_tall`` is described with the two-instance tests.
+
 Features and risks
 ------------------
 
@@ -547,6 +613,13 @@ Missing HT, its flag and its tables                  ``mht_random``, ``mht_colsu
                                                      ``mht_threshold``, ``chip_mht``       missing-HT cases
 Missing-HT tables in a swap and after reset          ``mht_swap``, ``mht_reset``,          missing-HT cases
                                                      ``full_occupancy``
+Window half heights in the sums, pileup and flags   ``tall_random``, ``tall_saturated``,  model's uniform-filter and pileup
+                                                     ``accuracy_tall``                     checks, elongated-window cases
+Jets in the η edge band at every half height         ``tall_eta_edge``                     elongated-window cases
+Half heights in a swap, after reset, in two          ``tall_swap``, ``tall_reset``,        elongated-window cases
+instances                                            ``chip_tall``
+``WIN_HEIGHT`` range, strobes and busy window        ``tall_writes``                       ``PSLVERR``
+Latency and loss at H 6                              ``full_occupancy_tall``               monitor latency and loss checks
 ==================================================== ===================================== =====================================
 
 Datapath cover points
@@ -620,6 +693,8 @@ Point                                             Reached when                  
 ``sfj_lmax_cov`` ``c_row_last``                   A candidate in η row 39                                                                                                                  ``lone_tower``
 ``sfj_lmax_cov`` ``c_col_first``                  A candidate in core column 6                                                                                                             ``lone_tower``
 ``sfj_lmax_cov`` ``c_col_last``                   A candidate in core column 21                                                                                                            ``lone_tower``
+``sfj_lmax_cov`` ``c_eta_band_top``               A candidate in rows 0 to 5, the top η edge band of the tallest window (H = 6)                                                            ``tall_eta_edge``
+``sfj_lmax_cov`` ``c_eta_band_bottom``            A candidate in rows 34 to 39, the bottom η edge band of the tallest window                                                               ``tall_eta_edge``
 ``sfj_pu_cov`` ``c_clamp_above``                  A window with a non-zero sum leaves the pileup unit with ET_sub 0, and its pileup is above W * 2^14                                      ``pileup_above``, ``maxima_edges``
 ``sfj_pu_cov`` ``c_clamp_equal``                  The same with a pileup of exactly W * 2^14                                                                                               ``maxima_edges``
 ``sfj_pu_cov`` ``c_height_5x5_2``                 A 5x5 jet leaves the pileup unit in a crossing whose active half height of its size is 2                                                 ``tall_random``
@@ -689,6 +764,9 @@ fixes it at 39.
 The target (calibrated ET within 1 LSB of a double-precision model for 99.9%
 of the jets and within 2 LSB for all) is measured on the frames that this
 test received by ``make accuracy``, which must run after ``make test``.
+``make accuracy`` measures the same target on ``accuracy_tall`` too and
+prints the figures of each test on lines of their own. ``full_occupancy_tall``
+holds the latency target at H 6 for every size.
 
 Tests that fail for a reason in the design, and checks not yet built, are
 listed in ``dv/tests/known_issues.txt``.
@@ -740,9 +818,10 @@ Scenario              Seed  Stimulus
                             loaded with the 16 of its own core, and ``SUM_THR`` swapped in
                             at the lock, then the crossings of ``chip_clean`` and 24
                             random ones
-``chip_tall``         36    Window heights 5, 6, 5 swapped in at the lock and 6, 4, 6 at
-                            the next marker, each orbit with the crossings of
-                            ``chip_clean`` and 20 random ones
+``chip_tall``         88    Half heights 6, 4, 5 swapped in at the lock and 3, 6, 6 at the
+                            next marker of a 32-crossing orbit, the crossings of
+                            ``chip_clean`` in both, random planes with jets long in η
+                            between them
 ===================== ===== ==============================================================
 
 The generator keeps at most 12 candidates of a size in each instance's core
@@ -873,7 +952,13 @@ simulation, in ``sfj_merge_sort_chk``.
 
 The run times in the tables come from one run of ``make formal JOBS=2``,
 which passed all 23 proofs and 11 test bugs in 1,693 s, with 2,578 s of
-processor time, on 8 cores at a load of 8 to 20. The runner prints the
+processor time, on 8 cores at a load of 8 to 20. The local maxima rows
+were measured before ``sfj_lmax`` took window groups. On the present unit,
+``dv/formal/run_formal.py --jobs 2`` with the six lmax proofs and their
+four test bugs passed all ten in about 6 minutes at a load of 10 to 18:
+``lmax_spacing`` 46 s (39 s), ``lmax_spacing_reach`` 93 s (78 s), the
+four ``lmax_order`` rows 52 to 62 s (42 to 52 s), and the test bugs 54 to
+82 s (32 to 43 s). The runner prints the
 processor time of SymbiYosys and every process that it started beside the
 wall time, and the tables give it in parentheses, because it depends less
 on the load. A k-induction proof runs its base case and its induction side
@@ -994,22 +1079,24 @@ reset:
   the clock before, no candidate in rows 0 and 1 lies within 2 rows and 2
   columns of a candidate in rows 2 and 3 of group j.
 
-The link between two groups is taken from the input tokens three and four
-clocks earlier (gvalid set in both, the same crossing number, groups j and
-j+1), not from ``m_tok``. The token at the input is assumed to follow the
-unit timing of :doc:`microarchitecture` (Token):
+The link between two row groups is taken from the input tokens two, three
+and four clocks earlier (window groups j-1, j and j+1 with gvalid set, in
+consecutive clocks of one crossing), not from ``m_tok``. The token at the
+input is assumed to follow the unit timing of :doc:`microarchitecture`
+(Token):
 
 * a crossing is 12 valid tokens in consecutive clocks, with slots 0 to 11,
   ``first`` set in slot 0 only, and one crossing number;
-* slots 1 to 10 carry gvalid and groups 0 to 9, and no other token carries
-  gvalid;
+* slots 1 to 11 carry gvalid and window groups -1 to 9 (window group -1 as
+  ``4'hF``), and no other token carries gvalid;
 * between crossings, any number of clocks carry no valid token;
 * after a reset, the next valid token is slot 0 of a crossing.
 
 The crossing number of each new crossing is free, so crossings may follow at
 once, after a gap, or with a repeated number, as after a resync or with a
-short orbit. The other token fields are free. The k-induction closes at step
-4, so the proof is unbounded.
+short orbit. The other token fields are free. The inputs of rows -2, -1, 40
+and 41 are free too, seed bits included. The k-induction closes at step
+5, so the proof is unbounded.
 
 Note that both decisions on a pair of positions read one comparison bit, so
 the spacing holds whatever that bit computes, and the proof shows nothing
@@ -1028,16 +1115,19 @@ assumptions leave both boundaries open to the proof.
 
 ``lmax_order`` proves which key wins. Through the ports of ``sfj_lmax``,
 with the token assumptions of ``lmax_spacing`` and free window sums of size
-0, central ETs, seeds and ``rst_n``, the harness keeps the inputs of the
-group above, the decided group and the group below and applies the rule of
+0, central ETs, seeds and ``rst_n``, the harness keeps the inputs of window
+groups j-1 and j, which hold row group j and every neighbour of it, and
+applies the rule of
 :doc:`interface` (Local maxima) with plain comparisons (``>``, ``>=``) on
 the whole key {W, central ET}. A core position of a decided group must be a
 candidate exactly when it passes the seed, its key is greater than that of
 every earlier seed-passing neighbour and at least equal to that of every
-later one. The rows above group 0 and below group 9 do not exist, which the
-harness takes from the group number, not from the unit's link. When no
-group is decided, the output must be empty. The check holds in every clock
-after the first reset.
+later one. Row group j is decided when window groups j-1 and j of one
+crossing arrived in consecutive clocks and j is 0 to 9. The rows above group
+0 and below group 9 do not exist, which the harness takes from the group
+number, not from the unit's link, and their inputs are free. When no group
+is decided, the output must be empty. The check holds in every clock after
+the first reset.
 
 The unit compares the key in four parts of 7, 7, 7 and 6 bits, counted from
 the ET end, and passes the borrow up through equal parts. The proof holds
@@ -1145,11 +1235,10 @@ these differences:
   clock after the first reset. The spacing checks of ``sfj_lmax_chk.sv``
   stay as they are and link groups by ``m_tok`` instead;
 * the order twin (``a_proof_order``) compares the full keys of every size
-  and takes no token assumption. It checks a decided group only when the
-  groups beside it are the groups before and after it in its own crossing
-  and the next token belongs to that crossing, as the timing frame
-  guarantees, and otherwise checks only that a slot without a decided group
-  holds no candidate.
+  and takes no token assumption. A row group is decided when window groups
+  j-1 and j of one crossing arrived in consecutive valid clocks with j from
+  0 to 9, and then every position is checked. In every other clock the
+  output must hold no candidate.
 
 ``dv/formal/twin_bugs.tsv`` lists deliberate test bugs for the twins, each
 applied to a copy of the RTL with a test that must fail on the twin's

@@ -21,9 +21,10 @@ Scenarios and their named seeds:
   chip_mht           35  missing-HT tables of the 32 global core columns, each
                          instance loaded with its own 16, and SUM_THR swapped in
                          at the lock, the crossings of chip_clean (K, default 24)
-  chip_tall          36  window heights 5, 6, 5 swapped in at the lock and
-                         6, 4, 6 at the next marker, the crossings of chip_clean
-                         and random ones in both orbits (K, default 40)
+  chip_tall          88  half heights (6, 4, 5) swapped in at the lock and
+                         (3, 6, 6) at the next marker of a 32-crossing orbit,
+                         the crossings of chip_clean in both, random planes
+                         with jets long in eta between them
 """
 
 import argparse
@@ -38,9 +39,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import check_chip  # noqa: E402
 import gen_scenario  # noqa: E402
 import sfj_events  # noqa: E402
-import sfj_model  # noqa: E402
 from gen_scenario import (COEF, CTRL, ET_EDGE, LATENCY, MHT_COS, MHT_SIN, NOISE_THR, ORBIT_LEN, PU_CAP,  # noqa: E402
-                          SEED_THR, STATUS, SUM_THR, SWAP_REQ)
+                          SEED_THR, STATUS, SUM_THR, SWAP_REQ, WIN_HEIGHT)
 from sfj_events import LANES, ROWS  # noqa: E402
 
 GLOBAL_COLS = check_chip.GLOBAL_COLS
@@ -48,8 +48,7 @@ INSTANCE_FIRST = check_chip.INSTANCE_FIRST
 SHARED_LANES = (range(22, 28), range(0, 6))
 ID = 0x0000
 SEEDS = {"chip_clean": 31, "chip_halo_missing": 32, "chip_halo_badcrc": 33, "chip_swap": 34, "chip_mht": 35,
-         "chip_tall": 36}
-WIN_HEIGHT = sfj_model.WIN_HEIGHT
+         "chip_tall": 88}
 CORE_COLS = 16
 CLEAN_LIMIT = 12
 ERROR_LIMIT = 9
@@ -61,7 +60,7 @@ def reset_config():
             "edges": np.full((3, 7), 0x1FFFF, np.int64), "coef": np.full(240, 0x400, np.int64),
             "mask": np.zeros((ROWS, GLOBAL_COLS), bool), "sum_thr": np.zeros(3, np.int64),
             "mht_cos": np.zeros(2 * CORE_COLS, np.int64), "mht_sin": np.zeros(2 * CORE_COLS, np.int64),
-            "height": np.array(sfj_model.height_fields(sfj_model.HEIGHT_RESET), np.int64)}
+            "height": np.array(gen_scenario.SQUARE_HEIGHTS, np.int64)}
 
 
 class Chip:
@@ -111,9 +110,7 @@ class Chip:
         elif 0x58 <= addr < 0x64:
             self.shadow["sum_thr"][(addr - 0x58) // 4] = data
         elif addr == WIN_HEIGHT:
-            # A write with a field out of range is refused and leaves the heights as they were
-            if sfj_model.height_legal(data & sfj_model.HEIGHT_MASK):
-                self.shadow["height"] = np.array(sfj_model.height_fields(data), np.int64)
+            self.shadow["height"] = np.array([(data >> 4 * s) & 0xF for s in range(3)], np.int64)
         elif addr not in (CTRL, ORBIT_LEN):
             raise ValueError(f"{self.name}: the check does not follow register {addr:04x}")
         return self.timing.write(clock, addr, data)
@@ -478,42 +475,66 @@ def scenario_chip_mht(name, seed, crossings):
     return chip
 
 
+def tall_plane(rng):
+    """A random plane with one or two jets long in eta near the shared columns."""
+    words = random_plane(rng)
+    et = np.zeros((ROWS, GLOBAL_COLS), np.int64)
+    for _ in range(rng.integers(1, 3)):
+        col = float(np.clip(21.5 + rng.uniform(-6, 6), 0, GLOBAL_COLS - 1))
+        rows = np.arange(ROWS)[:, None]
+        cols = np.arange(GLOBAL_COLS)[None, :]
+        row = rng.uniform(0, ROWS - 1)
+        shape = np.exp(-((rows - row) ** 2) / (2 * rng.uniform(1.5, 3.5) ** 2) - ((cols - col) ** 2) / 1.2)
+        et += np.rint(rng.uniform(100, 1000) * shape / shape.sum()).astype(np.int64)
+    return np.minimum((words & 0x3FF) + et, 1023) | (words & 0xC00)
+
+
 def scenario_chip_tall(name, seed, crossings):
     cases = directed_clean()
-    count = crossings or 40
-    orbit = len(cases) + count // 2
-    lock = 2
+    orbit = 32
+    first, second = (6, 4, 5), (3, 6, 6)
+    lock = 4
     chip = Chip(name, seed, lock + 2 * orbit + 2)
-    common_reads(chip, lock)
-    clock = chip.write(chip.timing.free(chip.clock(0, 0)), ORBIT_LEN, orbit)
-    clock = chip.write(chip.timing.free(clock), WIN_HEIGHT, 0x565)
+    rng = chip.rng
+
+    # First height set swapped in at the lock
+    clock = chip.write(chip.clock(0, 4), ORBIT_LEN, orbit)
+    clock = chip.write(chip.timing.free(clock), WIN_HEIGHT, gen_scenario.win_height(first))
     request = chip.write(chip.timing.free(clock), CTRL, SWAP_REQ)
     if request + 2 > chip.clock(lock):
         raise ValueError(f"{name}: the heights do not fit before slot {lock}")
     chip.timing.swen(lock, 1)
+    chip.timing.swen(lock + 1, 0)
     chip.lock(lock, orbit)
     chip.swap(lock)
-    chip.note(lock, "lock, heights 5, 6, 5 swapped in")
+    chip.note(lock, f"lock, half heights {first} swapped in")
+    chip.timing.read(chip.clock(lock, 5), STATUS)
 
-    # Next height set, written after the swap busy window of the lock and swapped at the second marker
-    second = lock + orbit
-    chip.timing.mark(second)
-    clock = chip.write(chip.timing.free(chip.clock(lock + 8, 0)), WIN_HEIGHT, 0x646)
+    # Second height set swapped in at the next marker
+    marker = lock + orbit
+    chip.timing.mark(marker)
+    chip.timing.mark(marker + orbit)
+    clock = chip.write(chip.clock(lock + 6), WIN_HEIGHT, gen_scenario.win_height(second))
     chip.write(chip.timing.free(clock), CTRL, SWAP_REQ)
-    chip.swap(second)
-    chip.note(second, "marker, heights 6, 4, 6 swapped in")
-    chip.timing.read(chip.timing.free(chip.clock(second + 5, 0)), WIN_HEIGHT)
+    chip.timing.swen(marker - 1, 1)
+    chip.timing.swen(marker + 1, 0)
+    chip.swap(marker)
+    chip.note(marker, f"half heights {second} swapped in")
+    chip.timing.read(chip.clock(marker + 1, 0), WIN_HEIGHT)
 
-    # Directed crossings at the start of each orbit, random ones after them
-    for first in (lock, second):
-        for k, (words, text) in enumerate(cases):
-            most, _ = chip.occupancy(first + k, words)
-            if most > CLEAN_LIMIT:
-                raise ValueError(f"{name}: directed case '{text}' has {most} candidates in one instance")
-            chip.plane[first + k] = words
-            chip.note(first + k, text)
-        for k in range(first + len(cases), first + orbit):
-            chip.place(k, lambda: random_plane(chip.rng), CLEAN_LIMIT)
+    # Directed crossings in both height sets, random planes with tall jets between
+    slots = list(range(lock, chip.slots))
+    directed = slots[: len(cases) // 2] + slots[orbit : orbit + len(cases) - len(cases) // 2]
+    for k, (words, text) in zip(directed, cases):
+        most, _ = chip.occupancy(k, words)
+        if most > CLEAN_LIMIT:
+            raise ValueError(f"{name}: directed case '{text}' has {most} candidates in one instance")
+        chip.plane[k] = words
+        chip.note(k, text)
+    for k in slots:
+        if k not in directed:
+            chip.place(k, lambda: tall_plane(rng), CLEAN_LIMIT)
+    chip.timing.read(chip.timing.free(chip.clock(chip.slots - 2, 3)), LATENCY)
     return chip
 
 
