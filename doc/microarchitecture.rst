@@ -251,6 +251,25 @@ when window groups j-1 and j come in consecutive clocks of one crossing.
 Rows above row 0 and below row 39 are left out by the group number, not by
 their seed bits.
 
+pu forms the prefix P from the densities of the cond tap. Group j of a
+crossing passes the cond tap at P+11+j, its densities are ready at
+P+17+j, and the lower 14 bits of its prefix are in a register at P+20+j,
+the upper bits a clock later. In clock P+22+j the prefix registers hold
+rows 4j-7 to 4j+9, from the last three rows of group j-2 to the first two
+of group j+2, and the active half height picks the bottom row
+min(c+H, 39) and the top row max(c-H, 0) - 1 of every size and centre
+row. The lower bits are differenced in that clock and the upper bits in
+P+23+j, the ceiling of the pileup is registered at P+25+j, and the
+compacted slots of group j are subtracted in that clock. Rows below row
+39 are read from the two flush slots, which keep row 39, and rows above
+row 0 from the slots ahead of group 0, which are cleared.
+
+pu keeps two copies of the half heights. The first loads from the
+cond-tap token with ``valid``, ``first`` and ``swap`` set (P+11), like the
+cap. The upper bits of group 9 are differenced until P+20 of the next
+crossing, so the differences read a second copy, which takes the first
+when slot 0 reaches the differences and holds it from P+22.
+
 The compactor takes candidate bits only in a clock whose token carries a
 group. Candidates that lmax still holds from before a reset are dropped in
 this way, so every valid slot leaves with a group token.
