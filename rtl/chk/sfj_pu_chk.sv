@@ -102,6 +102,10 @@ module sfj_pu_chk (
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     heights_legal(height_reg) && heights_legal(diff_height_reg));
 
+  a_cond_heights_steady :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+    s_cond_tok[`SFJ_TOK_VALID] && !s_cond_tok[`SFJ_TOK_FIRST] |=> $stable(height_reg));
+
   // The upper halves of group 9 are differenced while slot 10 is in
   // old_tok_reg, so the copy must hold until the next first slot
   a_heights_steady :
