@@ -79,6 +79,12 @@ def main():
     frames = read_frames(args.frames)
     print(f"{args.name}: {len(frames)} frames in {args.frames}", flush=True)
 
+    # Measure only a complete run, so that a run stopped early cannot pass
+    issued = sum(1 for crossing in model.crossings if not crossing.dropped)
+    if len(frames) != issued:
+        print(f"{args.name}: FAIL: {len(frames)} frames received, the event file issues {issued}", flush=True)
+        return 1
+
     errors = []
     for number, (clock, beats) in enumerate(frames):
         if number and number % 2000 == 0:
