@@ -548,6 +548,27 @@ Test                    Seed  Stimulus and what it checks
 
 ``chip_tall`` is described with the two-instance tests.
 
+Each of these tests was run once in the four-state simulator against
+expected frames from a copy of the model with a deliberately wrong rule and
+its independent window, pileup and maxima checks turned off, and each of
+those runs failed:
+
+=================================================== ===============================================
+Deliberate test bug in the model copy               Tests that failed
+=================================================== ===============================================
+Half heights ignored, every window square           ``tall_eta_edge``, ``tall_random``,
+                                                    ``tall_saturated``
+Pileup taken over the rows of the square window     ``tall_random``, ``tall_swap``
+has-saturated and has-bad over the square window    ``tall_saturated`` (the flag towers 6 rows away)
+A half height of 6 used as 5                        ``tall_eta_edge``, ``tall_saturated``
+Crossing 0 of a swap keeps the old configuration    ``tall_swap`` (the three crossings 0)
+``WIN_HEIGHT`` range checked on the write data      ``tall_writes`` (15 responses)
+instead of the merged value
+=================================================== ===============================================
+
+``check_chip.py`` also failed on the expected frames of ``chip_tall`` when
+its global plane was given square windows.
+
 Features and risks
 ------------------
 
@@ -778,8 +799,17 @@ The target (calibrated ET within 1 LSB of a double-precision model for 99.9%
 of the jets and within 2 LSB for all) is measured on the frames that this
 test received by ``make accuracy``, which must run after ``make test``.
 ``make accuracy`` measures the same target on ``accuracy_tall`` too and
-prints the figures of each test on lines of their own. ``full_occupancy_tall``
-holds the latency target at H 6 for every size.
+prints the figures of each test on lines of their own. It fails a test whose
+received file holds fewer frames than its event file issues, so a run that
+stopped early is never measured. ``full_occupancy_tall`` holds the latency
+target at H 6 for every size.
+
+On the four-state frames (``make accuracy ACCURACY_SIM=fourstate``) of the
+design with the elongated windows, ``accuracy`` compared 215,232 jets with a
+largest difference of 0.524 LSB and ``accuracy_tall`` 204,622 jets with a
+largest difference of 0.534 LSB, all within 1 LSB. ``full_occupancy_tall``
+measured a latency of 39 on all 10,006 frames in the four-state simulator
+(``make test``).
 
 Tests that fail for a reason in the design, and checks not yet built, are
 listed in ``dv/tests/known_issues.txt``.
