@@ -634,7 +634,7 @@ Missing HT, its flag and its tables                  ``mht_random``, ``mht_colsu
                                                      ``mht_threshold``, ``chip_mht``       missing-HT cases
 Missing-HT tables in a swap and after reset          ``mht_swap``, ``mht_reset``,          missing-HT cases
                                                      ``full_occupancy``
-Window half heights in the sums, pileup and flags   ``tall_random``, ``tall_saturated``,  model's uniform-filter and pileup
+Window half heights in the sums, pileup and flags    ``tall_random``, ``tall_saturated``,  model's uniform-filter and pileup
                                                      ``accuracy_tall``                     checks, elongated-window cases
 Jets in the η edge band at every half height         ``tall_eta_edge``                     elongated-window cases
 Half heights in a swap, after reset, in two          ``tall_swap``, ``tall_reset``,        elongated-window cases
