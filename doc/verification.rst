@@ -807,7 +807,8 @@ target at H 6 for every size.
 On the four-state frames (``make accuracy ACCURACY_SIM=fourstate``) of the
 design with the elongated windows, ``accuracy`` compared 215,232 jets with a
 largest difference of 0.524 LSB and ``accuracy_tall`` 204,622 jets with a
-largest difference of 0.534 LSB, all within 1 LSB. ``full_occupancy_tall``
+largest difference of 0.534 LSB, all within 1 LSB, and the Verilator frames
+of ``accuracy_tall`` gave the same figures. ``full_occupancy_tall``
 measured a latency of 39 on all 10,006 frames, none lost, in the
 four-state simulator under ``scripts/run_tests.py``, the runner of ``make test``.
 
