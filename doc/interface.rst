@@ -5,8 +5,8 @@ sandflat-jf finds jets in a sector of 28 by 40 calorimeter trigger towers.
 For every bunch crossing it receives 28 lane frames, one per sector column,
 and sends one output frame a fixed 39 clocks after the crossing's nominal
 trailer. The frame holds the twelve leading jets at each of three window
-sizes (5x5, 7x7 and 9x9 towers), their pileup-subtracted and calibrated
-transverse energies, per-size sums, counts and missing-HT vectors, the
+sizes (5, 7 and 9 towers wide, each of a programmable height), their
+pileup-subtracted and calibrated transverse energies, per-size sums, counts and missing-HT vectors, the
 lane error flags and a CRC. The block runs on one 480 MHz clock, twelve clocks per 25 ns crossing,
 and never applies back-pressure.
 
@@ -73,9 +73,9 @@ Latency
 Beat 0 of crossing n's output frame is on the output pins in clock P+50,
 39 clocks after the nominal trailer, and beats 1 to 11 follow in the next
 clocks. The latency is the same for every crossing, whatever the data,
-lane errors, register accesses or swaps. Output frames of consecutive
-crossings are back to back. ``LATENCY`` reports the value measured by the
-block from the nominal trailer to beat 0.
+lane errors, register accesses, swaps or window heights. Output frames of
+consecutive crossings are back to back. ``LATENCY`` reports the value
+measured by the block from the nominal trailer to beat 0.
 
 Resync
 ~~~~~~
@@ -172,13 +172,20 @@ Later stages use only conditioned ET and these two flags.
 Windows
 ~~~~~~~
 
-For size s the half width is h = s+2 (h = 2, 3 and 4 for 5x5, 7x7 and 9x9).
-The window at centre row c and column x covers rows ``max(c-h, 0)`` to
-``min(c+h, 39)`` and columns x-h to x+h. The window sum W is the exact sum
-of the conditioned ET in it. has-saturated and has-bad tell whether the
-window holds a saturated or a bad tower. The block computes W through a
-summed-area table held modulo 2^17, which is exact because no window exceeds
-81 x 1023 < 2^17.
+For size s the half width is h = s+2, so sizes 0, 1 and 2 are 5, 7 and 9
+columns wide. Each size also has a half height H, set by its field of
+``WIN_HEIGHT`` from h up to 6. The window of size s at centre row c and
+column x covers rows ``max(c-H, 0)`` to ``min(c+H, 39)`` and columns x-h to
+x+h, so away from the η edges it is 2h+1 columns by 2H+1 rows. After reset
+H = h for every size, so the windows are square and the block sends the
+frames of revision 2. This page names the sizes 5x5, 7x7 and 9x9 after
+these square windows.
+
+The window sum W is the exact sum of the conditioned ET in the window.
+has-saturated and has-bad tell whether the window holds a saturated or a
+bad tower. The block computes W through a summed-area table held modulo
+2^17, which is exact because the largest window, 9 by 13 towers, sums to
+at most 117 x 1023 = 119,691 < 2^17.
 
 Local maxima
 ~~~~~~~~~~~~
@@ -197,12 +204,26 @@ positions (c+dc, x+dx) with dc and dx each from -2 to 2, other than (c, x)
 itself. Neighbours outside rows 0 to 39 do not exist. Neighbours that fail
 the seed impose nothing.
 
-So two candidates of one size are never within 2 rows and 2 columns of each
+The neighbours are those within 2 rows whatever the window height. So two
+candidates of one size are never within 2 rows and 2 columns of each
 other, a plateau of equal keys yields only its first position in raster
-order, and no group of four rows holds more than 12 candidates. Letting
-only seed-passing neighbours compete keeps a jet at the η edges: near an
-edge the clipped window is always contained in the next one inward, so with
-any pileup a neighbour without a seed would otherwise always win.
+order, and no group of four rows holds more than 12 candidates.
+
+A window cut by an η edge lies inside the window of the next row inward.
+For a size with half height H this edge band is rows 0 to H-1 and 40-H to
+39. For c in 0 to H-1 the window at (c+1, x) holds the window at (c, x) and
+one more row, row c+H+1. For c in 40-H to 39 the window at (c-1, x) holds
+the window at (c, x) and row c-H-1. W at (c, x) is therefore at most W at
+its inward neighbour, and equal exactly when that one row holds no
+conditioned ET in columns x-h to x+h. A jet in the band is reported, other
+neighbours permitting, when that row is empty, because the central ET then
+decides the tie. It is lost to its inward neighbour when that row holds any
+energy and the neighbour passes the seed. A neighbour that fails the seed
+imposes nothing, so a jet in the band whose inward neighbours all fail the
+seed is reported whatever that row holds. Letting only seed-passing
+neighbours compete keeps such jets, because under pileup every row holds
+energy and an inward neighbour without a seed would otherwise always win.
+The square windows (H = h) have the same band.
 
 Pileup
 ~~~~~~
@@ -220,9 +241,11 @@ The density is ρ(r) = floor(S(r) * R(N(r)) / 2^12), an unsigned number with
 P(r) = ρ(0) + ... + ρ(r), with P(-1) = 0, exact.
 
 The pileup of the window of size s at centre row c is
-U = (2h+1) * (P(b) - P(t)), with b = min(c+h, 39) and t = max(c-h, 0) - 1.
-The subtracted ET is ET_sub = max(0, W * 2^14 - U), exact, with 14 fraction
-bits (31 bits in all).
+U = (2h+1) * (P(b) - P(t)), with b = min(c+H, 39) and t = max(c-H, 0) - 1,
+where H is the half height of size s in the crossing's configuration. The
+factor 2h+1 is the width of the window in columns. The subtracted ET is
+ET_sub = max(0, W * 2^14 - U), exact, with 14 fraction bits (31 bits in
+all, because U stays below 9 x 13 x 1023 x 2^14 < 2^31).
 
 Calibration
 ~~~~~~~~~~~
@@ -369,9 +392,9 @@ lane.
 Configuration swap
 ------------------
 
-The thresholds, the mask, the ET edges, the coefficients and the
-missing-HT tables are double-buffered. APB reads and writes the shadow copy, and the datapath uses
-an active copy. Setting ``CTRL.SWAP_REQ`` makes a swap pending. The swap
+The thresholds, the mask, the ET edges, the coefficients, the
+missing-HT tables and the window heights are double-buffered. APB reads
+and writes the shadow copy, and the datapath uses an active copy. Setting ``CTRL.SWAP_REQ`` makes a swap pending. The swap
 happens at the first orbit marker that is in phase 0 of crossing 0 (or
 locks the block) while ``swap_enable`` is high in the same clock. That
 crossing 0 and every later one use the new copy in every stage, and no
@@ -427,6 +450,7 @@ these cases:
 
 * an address that is not in the map, or a write to a read-only register;
 * a write to a shadow register while ``STATUS.SWAP_BUSY`` is high;
+* a ``WIN_HEIGHT`` write that would leave a field out of its range;
 * a spy memory access, or a write to ``SPY_CTRL`` or ``SPY_PLAY``, while the
   spy is armed or triggered or playback runs;
 * a ``SPY_CMD`` command that the spy state does not allow.
@@ -437,7 +461,7 @@ Control and status
 =========== ================= ====== ============ ===========================================
 Offset      Name              Access Reset        Fields
 =========== ================= ====== ============ ===========================================
-``0x0000``  ``ID``            RO     0x53464A02   31:8 ``SFJ`` in ASCII, 7:0 revision
+``0x0000``  ``ID``            RO     0x53464A03   31:8 ``SFJ`` in ASCII, 7:0 revision
 ``0x0004``  ``CTRL``          WO     0            0 SWAP_REQ, 1 RESYNC, 2 LAT_CLEAR,
                                                   3 CNT_CLEAR; write 1 to act, reads 0
 ``0x0008``  ``STATUS``        RO     0            0 LOCKED, 1 RESYNCING, 2 SWAP_PENDING,
@@ -453,7 +477,9 @@ Offset      Name              Access Reset        Fields
 ``ID`` holds the letters ``SFJ`` in ASCII in bits 31:8 and the revision of
 the register map and output frame in bits 7:0. Revision 1 is release 1.0.
 Revision 2 adds the missing-HT tables and beats 8 and 9 of the output
-frame.
+frame. Revision 3 adds ``WIN_HEIGHT``, the half height of the windows of
+each size. Its reset value gives square windows, so the frames are those
+of revision 2 until it is changed.
 
 A register read returns the value of the clock of its setup phase. This
 holds for status, counters and ``LATENCY`` alike: the word is sampled in
@@ -495,6 +521,8 @@ Offset              Name              Access Reset   Fields
 ``0x0044``          ``PU_CAP``        RW     0       9:0
 ``0x0048 + 4s``     ``SEED_THR[s]``   RW     10      9:0, s = 0 to 2
 ``0x0058 + 4s``     ``SUM_THR[s]``    RW     0       13:0
+``0x0064``          ``WIN_HEIGHT``    RW     0x432   3:0 H of size 0 (2 to 6), 7:4 H of size 1
+                                                     (3 to 6), 11:8 H of size 2 (4 to 6)
 ``0x0070 + 16s+4k`` ``CNT_THR[s][k]`` RW     0       13:0, k = 0 to 3
 ``0x0100 + 32s+4e`` ``ET_EDGE[s][e]`` RW     0x1FFFF 16:0, e = 0 to 6
 ``0x0200 + 4w``     ``MASK[w]``       RW     0       w = 0 to 34; bit b masks tower
@@ -507,6 +535,18 @@ Offset              Name              Access Reset   Fields
 Offsets ``0x0100 + 32s + 28`` are not in the map. A missing-HT table
 entry reads back its 12 bits in bits 11:0 with bits 31:12 zero, and bits
 31:12 of a write are ignored.
+
+``WIN_HEIGHT`` holds the half height H of each size (see `Windows`_), and
+like the rest of the shadow set it is taken into use at the next swap. A
+read returns the shadow value. Bits 31:12 read zero and are ignored on
+write. A write is checked on the value that the register would hold after
+it, with the strobed bytes merged into the current value. When any field of
+that value is below the half width h of its size or above 6, the write
+ends with PSLVERR and the register keeps its value, including the legal
+fields of the same write. A write with no strobe set is checked on the
+current value, which is always legal, so it completes without error and
+changes nothing. A write while ``STATUS.SWAP_BUSY`` is high ends with
+PSLVERR and has no effect, as for every shadow register.
 
 Counters
 ~~~~~~~~
@@ -620,6 +660,8 @@ playing
 ``RESYNC`` with a swap pending                  The swap stays pending and happens at the
                                                 relocking marker if ``swap_enable`` is high
 ``SWAP_REQ`` while a swap is pending            No further effect
+``WIN_HEIGHT`` write with a field out of range  PSLVERR, no effect, a read returns the old
+                                                value
 Orbit marker during resync drain                Ignored, not counted
 =============================================== =========================================
 
