@@ -6,9 +6,10 @@ For every bunch crossing it receives 28 lane frames, one per sector column,
 and sends one output frame a fixed 39 clocks after the crossing's nominal
 trailer. The frame holds the twelve leading jets at each of three window
 sizes (5, 7 and 9 towers wide, each of a programmable height), their
-pileup-subtracted and calibrated transverse energies, per-size sums, counts and missing-HT vectors, the
-lane error flags and a CRC. The block runs on one 480 MHz clock, twelve clocks per 25 ns crossing,
-and never applies back-pressure.
+pileup-subtracted and calibrated transverse energies, per-size sums,
+counts and missing-HT vectors, the lane error flags and a CRC. The block
+runs on one 480 MHz clock, twelve clocks per 25 ns crossing, and never
+applies back-pressure.
 
 This page is the reference for integrating and verifying the block. Every
 rule that decides a bit of the output frame or a register is given here.
