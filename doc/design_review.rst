@@ -282,3 +282,49 @@ in :doc:`microarchitecture`.
      - ``merge_extremes`` (every port at 2^32 - 1 and at -2^32, sums
        ending in exactly half an LSB with q even and odd), the model's
        independent check with Python integers
+
+η-elongated windows
+-------------------
+
+The programmable window height of revision 3 was checked in the same way
+against the whole design. Each fix is in :doc:`interface` and
+:doc:`microarchitecture`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Size 0 at H = 6, every tower at ET 2 over a noise threshold of 1,
+       seed threshold 20, and one tower of ET 100 at row 2, column 10. The
+       window at row 2 covers rows 0 to 8 (sum 188) and the one at row 3
+       covers rows 0 to 9 (sum 198), so the jet loses to its later
+       neighbour and the first position of the plateau fails the seed. A
+       clipped window lies inside the window of the next row inward, so
+       rows 0 to H-1 and 40-H to 39 report a jet only when the rows beyond
+       its window are empty.
+     - medium
+     - None in the logic, because the requirements define the seed on
+       clipped window sums. :doc:`interface` states the band for every
+       height, and the known-issues list names it as a limitation. Under
+       the rule of this block a neighbour that fails the seed imposes
+       nothing, so the case exactly as given reports its jet, and a jet in
+       the band is lost only to an inward neighbour that passes the seed.
+     - ``tall_eta_edge`` (every height of every size, the case as given,
+       a jet reported with an empty row beyond its window and lost to a
+       seed-passing inward neighbour with one row of energy)
+   * - An lmax that receives window group j (centre rows 4j+2 to 4j+5) in
+       slot j+2 takes it as group j+1, compares every centre with
+       neighbours two rows off and reports wrong candidates. The timing
+       budget of win and the storage of lbuf in the plan were out of date.
+     - medium (document)
+     - The units that change are listed: lbuf, win, lmax, the group field
+       of the token, pu and csr. Window group 9 leaves win in slot 11
+       (P+29), and lmax still sends row group 9 at P+31, as in revision 2.
+       lbuf selects from 17 rows of each table, about 15 kbit.
+     - ``full_occupancy_tall`` (latency 39 on every frame at H = 6,
+       frames matched), ``tall_random``, and the window-group sequence
+       assertions of the lbuf and lmax checkers

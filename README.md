@@ -3,11 +3,12 @@
 sandflat-jf is a Level-1 calorimeter jet finder for a sector of 28 × 40
 trigger towers. Twenty-eight lanes deliver one frame per bunch crossing, a
 crossing every 12 clocks at 480 MHz. The block builds summed-area tables of
-the tower energies, finds asymmetric local maxima of 5×5, 7×7 and 9×9
-windows, subtracts pileup, calibrates, and sends the twelve leading jets of
-each size, with per-size sums, counts and missing-HT vectors, in a 12-beat
-output frame a constant 39 clocks after the crossing's nominal trailer. It
-has no back-pressure anywhere.
+the tower energies, finds asymmetric local maxima of windows 5, 7 and 9
+towers wide, square by default and up to 13 rows tall, subtracts pileup,
+calibrates, and sends the twelve leading jets of each size, with per-size
+sums, counts and missing-HT vectors, in a 12-beat output frame a constant
+39 clocks after the crossing's nominal trailer. It has no back-pressure
+anywhere.
 
 A companion block, `sfj_merge`, takes the output frames of four instances
 and sends one frame for the whole region of 64 × 40 towers a constant 16
@@ -16,9 +17,10 @@ size over the four cores, the summed ET sums and counts, the missing HT
 rounded once, and the error flags of every instance.
 
 Release 1.0 is revision 1 in the low byte of the `ID` register and is
-commit 054fdc1. This RTL is revision 2, which adds the missing-HT vector
-sum of each size and its two column tables. The figures below were
-measured on this RTL, and those of release 1.0 are kept in their own
+commit 054fdc1. Revision 2 adds the missing-HT vector sum of each size
+and its two column tables. This RTL is revision 3, which adds a
+programmable window height per size. The figures below were measured on
+the RTL of revision 2, and those of release 1.0 are kept in their own
 section further down.
 
 ```
@@ -41,6 +43,10 @@ section further down.
   tables modulo 2^17 with a narrow table of saturated and bad counts.
 - 240 window sums a beat, local maxima on {window sum, central ET} with
   seed-gated neighbours, a 64-to-16 compactor per size.
+- A programmable half height per size (`WIN_HEIGHT`), from the square
+  window up to 13 rows, with out-of-range writes refused, swapped in with
+  the rest of the configuration and used alike by the window sums and the
+  pileup, at the same latency.
 - Pileup from row densities through a reciprocal table, exact subtraction,
   calibration with one round-to-nearest-even and saturation.
 - Bitonic sort of every row group and a running top-12 merge per size,
