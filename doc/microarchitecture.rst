@@ -34,21 +34,34 @@ Field      Bits      Meaning
 valid      0         A crossing is issued in this slot
 first      1         Slot 0 of the crossing
 swap       2         The crossing uses the newly swapped configuration
-gvalid     3         The data beside the token is a real row group
+gvalid     3         The data beside the token is a real group
 slot       7:4       Slot 0 to 11 within the crossing
-group      11:8      Row group of the data beside the token, when gvalid is set
+group      11:8      Group of the data beside the token, when gvalid is set
 xnum       23:12     Crossing number
 spy_rec    24        The crossing's input is recorded by the spy
 spy_slot   27:25     Spy ring slot of the crossing
 ========== ========= ==========================================================
 
 The look-ahead stages rewrite ``gvalid`` and ``group``. Up to sat, slot j
-carries group j (slots 0 to 9). lbuf and win carry group j in slot j+1
-(slots 1 to 10). lmax and every later stage carry group j in slot j+2
-(slots 2 to 11). A group never moves into a slot of another crossing.
+carries row group j (rows 4j to 4j+3, slots 0 to 9). Between lbuf and lmax
+the field carries a window group instead. Window group g holds the windows
+centred on rows 4g+2 to 4g+5, and g runs from -1 to 9, so ``group`` holds
+it as a 4-bit two's complement number (window group -1 is ``4'hF``). lbuf
+and win carry window group g in slot g+2 (slots 1 to 11), and slot 0 has
+``gvalid`` low. lmax and every later stage carry row group j again, in
+slot j+2 (slots 2 to 11). A group never moves into a slot of another
+crossing.
 
 Units load their active configuration from the shadow copy of ``sfj_csr``
 when they hold a token with ``valid``, ``first`` and ``swap`` set.
+
+The window heights (``m_cfg_height``, H of size s in bits 3s+2:3s) are
+active in lbuf and in pu. lbuf loads its copy from its input token
+``s_tok``. pu loads its copy from the token of its cond tap
+(``s_cond_tok``), the path on which it forms the prefix differences, and
+passes it on to the difference stage with that token (see `Pileup`_).
+Every copy resets to ``SFJ_HEIGHTS_RESET``, the square windows, and changes
+only at a first slot, so every slot of a crossing uses one height set.
 
 Stage timing
 ------------
@@ -65,8 +78,8 @@ ttc token       n/a      P+9+s            none (rx adds the data)
 rx              3        P+10+s           s
 cond            1        P+11+s           s
 sat             4        P+15+s           s
-lbuf            1        P+16+s           s-1
-win             2        P+18+s           s-1
+lbuf            1        P+16+s           window group s-2
+win             2        P+18+s           window group s-2
 lmax            2        P+20+s           s-2
 sort.compact    3        P+23+s           s-2
 pu (subtract)   2        P+25+s           s-2
@@ -100,6 +113,88 @@ error flags leave rx with ``m_flags_valid`` high for one clock at P+21,
 with the crossing number. During playback the register block drives beat k
 of the replayed crossing on ``m_play_data`` with ``m_play_valid`` high in
 P+8+k, and the receivers take it in place of every deskewed lane word.
+
+Row buffer
+~~~~~~~~~~
+
+``sfj_lbuf`` selects, for every size and centre row c of window group j,
+the bottom row ``min(c+H, 39)`` and the top row ``max(c-H, 0) - 1`` of the
+summed-area table and of both count tables, with H from its active height
+copy and row -1 reading zero. At H = 6 these rows run from 4j-5 to 4j+11,
+so lbuf selects from 17 rows of each table: the last row of group j-2 and
+groups j-1, j and j+1 in its own registers (13 rows), and group j+2 at its
+input. At 31 bits a tower (17 for the sum and 7 for each count) the 17
+rows are 14,756 bits, and the 13 held rows 11,284 flops. Rows of another
+crossing are never selected, because a row past 39 is clipped to row 39
+and a row above row 0 reads zero.
+
+The selection is registered a clock ahead. From the slot s of its input
+token, lbuf knows that the next clock holds window group s-1, and it
+decodes for every size and centre row the positions of that group's bottom
+and top rows among the 17, with the height set of the next clock, into
+one-hot select registers. In the next clock an AND-OR of the positions
+that some window group and legal height can reach, at most six for each
+output row, loads the output register. A slot without a window group, and
+a top row of -1, have no select bit set and read zero.
+
+The central ET and seed bits are regrouped beside the rows. Centre rows 0
+and 1 of window group j are rows 2 and 3 of row group j, and centre rows 2
+and 3 are rows 0 and 1 of row group j+1. Centre rows -2 and -1 of window
+group -1 and rows 40 and 41 of window group 9 leave with their central ET
+zero and their seed bits clear, and their window sums are not used.
+
+Window sums
+~~~~~~~~~~~
+
+``sfj_win`` does not depend on the height. In its first clock it subtracts
+the top row from the bottom row of each table in every column, and in its
+second the difference of column x-h-1 from that of column x+h. The sums wrap
+modulo 2^17 and the counts modulo 2^7, which stays exact because the
+largest window holds 117 towers. win passes the token on, so window group
+g leaves it in slot g+2, and window group 9 in slot 11 at P+29.
+
+Local maxima
+~~~~~~~~~~~~
+
+``sfj_lmax`` decides row group j (rows 4j to 4j+3) from window groups j-1
+(centre rows 4j-2 to 4j+1) and j (centre rows 4j+2 to 4j+5), which together
+hold every neighbour within two rows. The decision starts in the clock in
+which window group j arrives, slot j+2 at its input, with window group j-1
+held from the clock before. The candidates of row group j leave two clocks
+later, in slot j+2 at P+22+j, with the group field rewritten to j, so
+group 9 still leaves at P+31. The centre rows outside 0 to 39 arrive with
+their seed bits clear and impose nothing.
+
+Pileup
+~~~~~~
+
+``sfj_pu`` builds the row densities and their prefix from the conditioned
+ET of its cond tap (slot s at P+11+s), timed by the token that travels with
+them. The prefix is added in two halves. The 14 fraction bits of the prefix
+of row group g are in the prefix register at P+20+g and its whole units a
+clock later. The tallest window of row group j needs rows 4j-7 to 4j+9, so
+the differences of group j are taken in P+22+j (fraction bits) and P+23+j
+(whole units), when the prefix register holds group j+2, with row 4j+9,
+and the older registers hold the rows back to 4j-7. The densities go
+straight on to the prefix, because the clock that the compactor left spare
+is taken by this look-ahead. Rows past 39 read the prefix of row 39, which
+the flush slots hold, and rows above row 0 read zero, because the rows of a
+slot without a group are cleared on their way to the older registers.
+
+For each size and centre row c of the group, the active H picks the bottom
+row 4j+c+H and the top row 4j+c-H-1 among these 17 rows. The difference is
+scaled by the width 2h+1 and split into a ceiling and a remainder, which
+are registered at P+25+j. Group j's compacted slots arrive in that clock,
+in slot j+2, and leave with ET_sub at P+27+j, so the subtraction keeps its
+slot.
+
+pu holds two copies of the heights. The first loads with ``PU_CAP`` from
+the first slot of a swapping crossing on the cond tap. The differences read
+the second, which takes the first when that slot reaches the difference
+stage, in P+22, the clock in which group 0 is differenced. The last groups
+of the crossing before are differenced until P+20, after the first slot of
+the next crossing has passed the cond tap at P+11, so one copy would give
+them the new heights.
 
 Missing HT
 ~~~~~~~~~~
@@ -222,9 +317,9 @@ cond           conditioned ET (112 x 10), saturated and bad flags (112 each),
 sat            ET table rows (112 x 17), saturated and bad counts (112 x 7 each),
                central ET and seed bits passed through
 lbuf           per size and centre row, the bottom and top table rows (3 x 4 x 28
-               of each table), central ET and seed bits of the group
+               of each table), central ET and seed bits of the window group
 win            window sums (3 x 80 x 17), has-saturated and has-bad (3 x 80),
-               central ET and seed bits
+               central ET and seed bits of the window group
 lmax           candidate bits (3 x 64), window sum and flags of each core position
 sort.compact   16 slots per size (``SFJ_CS_*`` record)
 pu             16 slots per size with ET_sub added (``SFJ_PS_*`` record)
@@ -235,10 +330,9 @@ mht            per size MHTx and MHTy (3 x 33, two's complement), saturated flag
 tx             output frame
 ============== ==================================================================
 
-The bottom row selected by lbuf for size h and centre row c is
-``min(c+h, 39)``. The top row is ``max(c-h, 0) - 1``, and row -1 reads as
-zero. lbuf holds groups j+1, j and j-1 and the last row of group j-2 while
-it selects for group j.
+The rows of the lbuf and win vectors are those of the window group, row r
+being centre row 4g+2+r of window group g. lmax and the later units use
+the rows of the row group again.
 
 The compactor takes candidate bits only in a clock whose token carries a
 group. Candidates that lmax still holds from before a reset are dropped in
