@@ -158,12 +158,21 @@ Local maxima
 
 ``sfj_lmax`` decides row group j (rows 4j to 4j+3) from window groups j-1
 (centre rows 4j-2 to 4j+1) and j (centre rows 4j+2 to 4j+5), which together
-hold every neighbour within two rows. The decision starts in the clock in
-which window group j arrives, slot j+2 at its input, with window group j-1
-held from the clock before. The candidates of row group j leave two clocks
-later, in slot j+2 at P+22+j, with the group field rewritten to j, so
-group 9 still leaves at P+31. The centre rows outside 0 to 39 arrive with
-their seed bits clear and impose nothing.
+hold every neighbour within two rows. It decides in the clock in which
+window group j arrives, slot j+2 at P+20+j, and only when window group j-1
+of the same crossing arrived in the clock before. Window group -1 arrives
+as ``4'hF`` and wraps to 0 in that check, so it is never decided itself.
+
+lmax holds the last two rows of each window group, which for window group
+j-1 are rows 4j and 4j+1. On arrival of window group j it compares the
+keys of rows 4j to 4j+3 with their earlier neighbours within these six
+rows, and those of rows 4j+4 and 4j+5 with theirs. The comparisons of rows
+4j and 4j+1 with the rows above them were made in the clock before, as
+those of rows 4j+4 and 4j+5 are now, and are kept a clock longer. The
+candidates of row group j leave two clocks after arrival, in slot j+2 at
+P+22+j, with the group field rewritten to j, so group 9 still leaves at
+P+31. Rows above row 0 and below row 39 are marked absent for row groups
+0 and 9, and they also arrive with their seed bits clear.
 
 Pileup
 ~~~~~~
