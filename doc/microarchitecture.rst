@@ -128,11 +128,11 @@ rows are 14,756 bits, and the 13 held rows 11,284 flops. Rows of another
 crossing are never selected, because a row past 39 is clipped to row 39
 and a row above row 0 reads zero.
 
-The selection is registered a clock ahead. From the slot s of its input
-token, lbuf knows that the next clock holds window group s-1, and it
-decodes for every size and centre row the positions of that group's bottom
-and top rows among the 17, with the height set of the next clock, into
-one-hot select registers. In the next clock an AND-OR of the positions
+The selection is registered a clock ahead. An input token in slot s is
+followed by slot s+1, which carries window group s-1, so lbuf decodes for
+every size and centre row the positions of that group's bottom and top
+rows among the 17, with the height set of the next clock, into one-hot
+select registers. In the next clock an AND-OR of the positions
 that some window group and legal height can reach, at most six for each
 output row, loads the output register. A slot without a window group, and
 a top row of -1, have no select bit set and read zero.
