@@ -287,7 +287,8 @@ in :doc:`microarchitecture`.
 -------------------
 
 The programmable window height of revision 3 was checked in the same way
-against the whole design. Each fix is in :doc:`interface` and
+against the whole design. The two rows below are findings 19 and 20 of
+that review, and each fix is in :doc:`interface` and
 :doc:`microarchitecture`.
 
 .. list-table::
