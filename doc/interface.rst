@@ -216,16 +216,15 @@ For a size with half height H this edge band is rows 0 to H-1 and 40-H to
 one more row, row c+H+1. For c in 40-H to 39 the window at (c-1, x) holds
 the window at (c, x) and row c-H-1. W at (c, x) is therefore at most W at
 its inward neighbour, and equal exactly when that one row holds no
-conditioned ET in columns x-h to x+h. When that row is empty the central
-ET decides the tie, so a jet in the band whose centre is hotter than that
-of its inward neighbour is reported, other neighbours permitting. It is
-lost to its inward neighbour when that row holds any energy and the
-neighbour passes the seed. A neighbour that fails the seed
-imposes nothing, so a jet in the band whose inward neighbours all fail the
-seed is reported whatever that row holds. Letting only seed-passing
-neighbours compete keeps such jets, because under pileup every row holds
-energy and an inward neighbour without a seed would otherwise always win.
-The square windows (H = h) have the same band.
+conditioned ET in columns x-h to x+h. When that row is empty the central ET
+decides the tie under the rule above, and a jet in the band that wins it is
+reported, other neighbours permitting. The jet is lost to its inward
+neighbour when that row holds any energy and the neighbour passes the seed.
+A neighbour that fails the seed imposes nothing, so a jet in the band whose
+inward neighbours all fail the seed is reported whatever that row holds.
+Letting only seed-passing neighbours compete keeps such jets, because under
+pileup every row holds energy and an inward neighbour without a seed would
+otherwise always win. The square windows (H = h) have the same band.
 
 Pileup
 ~~~~~~
