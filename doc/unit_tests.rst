@@ -83,12 +83,10 @@ Local maxima
 ------------
 
 The testbench sends whole crossings of window sums, flags, central ET and
-seed bits, window group g (centre rows 4g+2 to 4g+5) in slot g+2 with the
-token, and expects row group j in slot j+2 two clocks later. The rows of
-window groups -1 and 9 outside rows 0 to 39 carry random sums and flags,
-and in about half of the crossings random seed bits and central ET too.
-Beside a token without ``gvalid`` it sends random data in those crossings,
-so a unit that reads it as rows or as rows of the previous crossing fails. Crossings come back to back or with
+seed bits, group j in slot j+1 with the token, and expects group j in slot
+j+2 two clocks later. Beside a token without ``gvalid`` it sends random data
+in about half of the crossings, so a unit that reads it as rows 40 to 43 or
+as rows of the previous crossing fails. Crossings come back to back or with
 a few idle clocks. The kinds of crossing are:
 
 * jets over noise, with bad towers and saturated towers;
