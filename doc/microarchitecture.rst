@@ -163,16 +163,17 @@ window group j arrives, slot j+2 at P+20+j, and only when window group j-1
 of the same crossing arrived in the clock before. Window group -1 arrives
 as ``4'hF`` and wraps to 0 in that check, so it is never decided itself.
 
-lmax holds the last two rows of each window group, which for window group
-j-1 are rows 4j and 4j+1. On arrival of window group j it compares the
-keys of rows 4j to 4j+3 with their earlier neighbours within these six
-rows, and those of rows 4j+4 and 4j+5 with theirs. The comparisons of rows
-4j and 4j+1 with the rows above them were made in the clock before, as
-those of rows 4j+4 and 4j+5 are now, and are kept a clock longer. The
-candidates of row group j leave two clocks after arrival, in slot j+2 at
-P+22+j, with the group field rewritten to j, so group 9 still leaves at
-P+31. Rows above row 0 and below row 39 are marked absent for row groups
-0 and 9, and they also arrive with their seed bits clear.
+lmax keeps rows 2 and 3 of window group j-1 (rows 4j and 4j+1), and with
+window group j these six rows hold the decided rows and every neighbour
+within two rows below them. Pairs between the two kept rows are compared
+from registers and every other pair on arrival. The pairs between rows
+4j+2, 4j+3 and rows 4j+4, 4j+5 are held one clock longer, because the
+decision on row group j+1 reads them again as its pairs with the rows
+above. The candidates of row group j leave two clocks after arrival, in
+slot j+2 at P+22+j, with the group field rewritten to j, so group 9 still
+leaves at P+31. Rows above row 0 and below row 39 are left out by the
+group number (row groups 0 and 9), not by their seed bits, although lbuf
+clears those too.
 
 Pileup
 ~~~~~~
