@@ -344,6 +344,17 @@ The rows of the lbuf and win vectors are those of the window group, row r
 being centre row 4g+2+r of window group g. lmax and the later units use
 the rows of the row group again.
 
+lmax decides row group j (rows 4j to 4j+3) in the clock in which window
+group j arrives. It keeps rows 2 and 3 of window group j-1 (rows 4j and
+4j+1), and with window group j these hold the decided rows and every
+neighbour within two rows. Pairs between the two kept rows are compared
+from registers and every other pair on arrival. The pairs between rows
+4j+2, 4j+3 and rows 4j+4, 4j+5 are held one clock longer, because the
+decision on row group j+1 reads them again. A row group is decided only
+when window groups j-1 and j come in consecutive clocks of one crossing.
+Rows above row 0 and below row 39 are left out by the group number, not by
+their seed bits.
+
 The compactor takes candidate bits only in a clock whose token carries a
 group. Candidates that lmax still holds from before a reset are dropped in
 this way, so every valid slot leaves with a group token.
