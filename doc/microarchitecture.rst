@@ -45,10 +45,12 @@ spy_slot   27:25     Spy ring slot of the crossing
 The look-ahead stages rewrite ``gvalid`` and ``group``. Up to sat, slot j
 carries row group j (rows 4j to 4j+3, slots 0 to 9). Between lbuf and lmax
 the field carries a window group instead. Window group g holds the windows
-centred on rows 4g+2 to 4g+5, and g runs from -1 to 9, so ``group`` holds
-it as a 4-bit two's complement number (window group -1 is ``4'hF``). lbuf
-and win carry window group g in slot g+2 (slots 1 to 11), and slot 0 has
-``gvalid`` low. lmax and every later stage carry row group j again, in
+centred on rows 4g+2 to 4g+5, and g runs from -1 to 9. ``group`` holds g
+modulo 16, so window group -1 is ``4'hF`` and window groups 0 to 9 are
+``4'h0`` to ``4'h9``. Note that the field is not a 4-bit signed number,
+which would read window groups 8 and 9 as -8 and -7. lbuf and win carry
+window group g in slot g+2 (slots 1 to 11), and slot 0 has ``gvalid``
+low. lmax and every later stage carry row group j again, in
 slot j+2 (slots 2 to 11). A group never moves into a slot of another
 crossing.
 
@@ -159,21 +161,12 @@ Local maxima
 ``sfj_lmax`` decides row group j (rows 4j to 4j+3) from window groups j-1
 (centre rows 4j-2 to 4j+1) and j (centre rows 4j+2 to 4j+5), which together
 hold every neighbour within two rows. It decides in the clock in which
-window group j arrives, slot j+2 at P+20+j, and only when window group j-1
-of the same crossing arrived in the clock before. Window group -1 arrives
-as ``4'hF`` and wraps to 0 in that check, so it is never decided itself.
-
-lmax keeps rows 2 and 3 of window group j-1 (rows 4j and 4j+1), and with
-window group j these six rows hold the decided rows and every neighbour
-within two rows below them. Pairs between the two kept rows are compared
-from registers and every other pair on arrival. The pairs between rows
-4j+2, 4j+3 and rows 4j+4, 4j+5 are held one clock longer, because the
-decision on row group j+1 reads them again as its pairs with the rows
-above. The candidates of row group j leave two clocks after arrival, in
-slot j+2 at P+22+j, with the group field rewritten to j, so group 9 still
-leaves at P+31. Rows above row 0 and below row 39 are left out by the
-group number (row groups 0 and 9), not by their seed bits, although lbuf
-clears those too.
+window group j arrives, slot j+2 at P+20+j. Window group -1 arrives as
+``4'hF`` and wraps to 0 in the check that the window groups follow each
+other, so it is never decided itself. The candidates of row group j leave
+two clocks after arrival, in slot j+2 at P+22+j, with the group field
+rewritten to j, so group 9 still leaves at P+31. The rows that lmax keeps
+and the pairs it compares on arrival are given after the unit interfaces.
 
 Pileup
 ~~~~~~
