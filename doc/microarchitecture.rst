@@ -172,17 +172,19 @@ Pileup
 ~~~~~~
 
 ``sfj_pu`` builds the row densities and their prefix from the conditioned
-ET of its cond tap (slot s at P+11+s), timed by the token that travels with
-them. The prefix is added in two halves. The 14 fraction bits of the prefix
-of row group g are in the prefix register at P+20+g and its whole units a
-clock later. The tallest window of row group j needs rows 4j-7 to 4j+9, so
-the differences of group j are taken in P+22+j (fraction bits) and P+23+j
-(whole units), when the prefix register holds group j+2, with row 4j+9,
-and the older registers hold the rows back to 4j-7. The densities go
+ET of its cond tap, timed by the token that travels with them. Row group g
+passes the cond tap at P+11+g and its densities are ready at P+17+g. The
+prefix is added in two halves. The 14 fraction bits of the prefix of row
+group g are in the prefix register at P+20+g, and its whole units a clock
+later. The tallest window of row group j needs rows 4j-7 to 4j+9, from the
+last three rows of group j-2 to the first two of group j+2. The differences
+of group j are therefore taken in P+22+j (fraction bits) and P+23+j (whole
+units), the clocks in which the prefix register holds group j+2 with row
+4j+9 and the older registers hold the rows back to 4j-7. The densities go
 straight on to the prefix, because the clock that the compactor left spare
 is taken by this look-ahead. Rows past 39 read the prefix of row 39, which
-the flush slots hold, and rows above row 0 read zero, because the rows of a
-slot without a group are cleared on their way to the older registers.
+the two flush slots hold, and rows above row 0 read zero, because the rows
+of a slot without a group are cleared on their way to the older registers.
 
 For each size and centre row c of the group, the active H picks the bottom
 row 4j+c+H and the top row 4j+c-H-1 among these 17 rows. The difference is
