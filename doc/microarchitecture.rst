@@ -34,36 +34,33 @@ Field      Bits      Meaning
 valid      0         A crossing is issued in this slot
 first      1         Slot 0 of the crossing
 swap       2         The crossing uses the newly swapped configuration
-gvalid     3         The data beside the token is a real group
+gvalid     3         The data beside the token is a real row group
 slot       7:4       Slot 0 to 11 within the crossing
-group      11:8      Group of the data beside the token, when gvalid is set
+group      11:8      Row group of the data beside the token, when gvalid is set
 xnum       23:12     Crossing number
 spy_rec    24        The crossing's input is recorded by the spy
 spy_slot   27:25     Spy ring slot of the crossing
 ========== ========= ==========================================================
 
 The look-ahead stages rewrite ``gvalid`` and ``group``. Up to sat, slot j
-carries row group j (rows 4j to 4j+3, slots 0 to 9). Between lbuf and lmax
-the field carries a window group instead. Window group g holds the windows
-centred on rows 4g+2 to 4g+5, and g runs from -1 to 9. ``group`` holds g
-modulo 16, so window group -1 is ``4'hF`` and window groups 0 to 9 are
-``4'h0`` to ``4'h9``. Note that the field is not a 4-bit signed number,
-which would read window groups 8 and 9 as -8 and -7. lbuf and win carry
-window group g in slot g+2 (slots 1 to 11), and slot 0 has ``gvalid``
-low. lmax and every later stage carry row group j again, in
-slot j+2 (slots 2 to 11). A group never moves into a slot of another
-crossing.
+carries group j (slots 0 to 9). lbuf and win carry window group g in slot
+g+2 (slots 1 to 11, window groups -1 to 9), as a 4-bit number modulo 16
+with ``4'hF`` for -1, and slot 0 has ``gvalid`` low. Window group g
+holds centre rows 4g+2 to 4g+5. lmax and every later stage carry row group
+j in slot j+2 (slots 2 to 11). A group never moves into a slot of another crossing.
 
 Units load their active configuration from the shadow copy of ``sfj_csr``
 when they hold a token with ``valid``, ``first`` and ``swap`` set.
 
-The window heights (``m_cfg_height``, H of size s in bits 3s+2:3s) are
-active in lbuf and in pu. lbuf loads its copy from its input token
-``s_tok``. pu loads its copy from the token of its cond tap
-(``s_cond_tok``), the path on which it forms the prefix differences, and
-passes it on to the difference stage with that token (see `Pileup`_).
-Every copy resets to ``SFJ_HEIGHTS_RESET``, the square windows, and changes
-only at a first slot, so every slot of a crossing uses one height set.
+A unit reads the window group ``4'hF`` as -1 and every other value as it
+stands. Read as a 4-bit signed number the field would give -8 and -7 for
+window groups 8 and 9.
+
+The window heights reach lbuf and pu on ``m_cfg_height``, with H of size s
+in bits 3s+2:3s. Every active copy resets to ``SFJ_HEIGHTS_RESET``, the
+square windows, and changes only at a first slot, so every slot of a
+crossing uses one height set. lbuf loads its copy from its input token and
+pu from the token of its cond tap, as described after the unit interfaces.
 
 Stage timing
 ------------
@@ -116,90 +113,33 @@ with the crossing number. During playback the register block drives beat k
 of the replayed crossing on ``m_play_data`` with ``m_play_valid`` high in
 P+8+k, and the receivers take it in place of every deskewed lane word.
 
-Row buffer
-~~~~~~~~~~
+Window groups
+~~~~~~~~~~~~~
 
-``sfj_lbuf`` selects, for every size and centre row c of window group j,
-the bottom row ``min(c+H, 39)`` and the top row ``max(c-H, 0) - 1`` of the
-summed-area table and of both count tables, with H from its active height
-copy and row -1 reading zero. At H = 6 these rows run from 4j-5 to 4j+11,
-so lbuf selects from 17 rows of each table: the last row of group j-2 and
-groups j-1, j and j+1 in its own registers (13 rows), and group j+2 at its
-input. At 31 bits a tower (17 for the sum and 7 for each count) the 17
-rows are 14,756 bits, and the 13 held rows 11,284 flops. Rows of another
-crossing are never selected, because a row past 39 is clipped to row 39
-and a row above row 0 reads zero.
+lbuf and win carry window group g in slot g+2, so window group 9 leaves
+lbuf at P+27 and win at P+29, one slot later than the last row group did.
+lmax decides row group j from window groups j-1 and j in the clock in
+which window group j arrives (P+20+j) and sends it two clocks later in
+slot j+2 (P+22+j), so group 9 still leaves lmax at P+31 and every later
+stage keeps its timing.
 
-The selection is registered a clock ahead. An input token in slot s is
-followed by slot s+1, which carries window group s-1, so lbuf decodes for
-every size and centre row the positions of that group's bottom and top
-rows among the 17, with the height set of the next clock, into one-hot
-select registers. In the next clock an AND-OR of the positions
-that some window group and legal height can reach, at most six for each
-output row, loads the output register. A slot without a window group, and
-a top row of -1, have no select bit set and read zero.
+lbuf selects from 17 rows of the summed-area table and of both count
+tables. At 31 bits a tower (17 for the sum and 7 for each count) these
+rows are 14,756 bits, of which the 13 rows in lbuf's own registers are
+11,284 flops and group j+2 is its input. The central ET and seed bits are
+regrouped beside the rows. Centre rows 0 and 1 of window group j are rows
+2 and 3 of row group j, and centre rows 2 and 3 are rows 0 and 1 of row
+group j+1. The window sums, central ET and seed bits of the lbuf and win
+vectors are placed as before, row r being centre row 4g+2+r.
 
-The central ET and seed bits are regrouped beside the rows. Centre rows 0
-and 1 of window group j are rows 2 and 3 of row group j, and centre rows 2
-and 3 are rows 0 and 1 of row group j+1. Centre rows -2 and -1 of window
-group -1 and rows 40 and 41 of window group 9 leave with their central ET
-zero and their seed bits clear, and their window sums are not used.
+win forms each window from the selected rows in two clocks, the top row
+from the bottom row in every column and then column x-h-1 from column x+h.
+The sums wrap modulo 2^17 and the saturated and bad counts modulo 2^7,
+which stays exact because the largest window holds 117 towers.
 
-Window sums
-~~~~~~~~~~~
-
-``sfj_win`` does not depend on the height. In its first clock it subtracts
-the top row from the bottom row of each table in every column, and in its
-second the difference of column x-h-1 from that of column x+h. The sums wrap
-modulo 2^17 and the counts modulo 2^7, which stays exact because the
-largest window holds 117 towers. win passes the token on, so window group
-g leaves it in slot g+2, and window group 9 in slot 11 at P+29.
-
-Local maxima
-~~~~~~~~~~~~
-
-``sfj_lmax`` decides row group j (rows 4j to 4j+3) from window groups j-1
-(centre rows 4j-2 to 4j+1) and j (centre rows 4j+2 to 4j+5), which together
-hold every neighbour within two rows. It decides in the clock in which
-window group j arrives, slot j+2 at P+20+j. Window group -1 arrives as
-``4'hF`` and wraps to 0 in the check that the window groups follow each
-other, so it is never decided itself. The candidates of row group j leave
-two clocks after arrival, in slot j+2 at P+22+j, with the group field
-rewritten to j, so group 9 still leaves at P+31. The rows that lmax keeps
-and the pairs it compares on arrival are given after the unit interfaces.
-
-Pileup
-~~~~~~
-
-``sfj_pu`` builds the row densities and their prefix from the conditioned
-ET of its cond tap, timed by the token that travels with them. Row group g
-passes the cond tap at P+11+g and its densities are ready at P+17+g. The
-prefix is added in two halves. The 14 fraction bits of the prefix of row
-group g are in the prefix register at P+20+g, and its whole units a clock
-later. The tallest window of row group j needs rows 4j-7 to 4j+9, from the
-last three rows of group j-2 to the first two of group j+2. The differences
-of group j are therefore taken in P+22+j (fraction bits) and P+23+j (whole
-units), the clocks in which the prefix register holds group j+2 with row
-4j+9 and the older registers hold the rows back to 4j-7. The densities go
-straight on to the prefix, because the clock that the compactor left spare
-is taken by this look-ahead. Rows past 39 read the prefix of row 39, which
-the two flush slots hold, and rows above row 0 read zero, because the rows
-of a slot without a group are cleared on their way to the older registers.
-
-For each size and centre row c of the group, the active H picks the bottom
-row 4j+c+H and the top row 4j+c-H-1 among these 17 rows. The difference is
-scaled by the width 2h+1 and split into a ceiling and a remainder, which
-are registered at P+25+j. Group j's compacted slots arrive in that clock,
-in slot j+2, and leave with ET_sub at P+27+j, so the subtraction keeps its
-slot.
-
-pu holds two copies of the heights. The first loads with ``PU_CAP`` from
-the first slot of a swapping crossing on the cond tap. The differences read
-the second, which takes the first when that slot reaches the difference
-stage, in P+22, the clock in which group 0 is differenced. The last groups
-of the crossing before are differenced until P+20, after the first slot of
-the next crossing has passed the cond tap at P+11, so one copy would give
-them the new heights.
+pu no longer holds its densities for a clock to wait for the compactor.
+That clock goes to the look-ahead, so the prefix reaches row 4j+9 in the
+clock in which group j is differenced.
 
 Missing HT
 ~~~~~~~~~~
@@ -324,7 +264,7 @@ sat            ET table rows (112 x 17), saturated and bad counts (112 x 7 each)
 lbuf           per size and centre row, the bottom and top table rows (3 x 4 x 28
                of each table), central ET and seed bits of the window group
 win            window sums (3 x 80 x 17), has-saturated and has-bad (3 x 80),
-               central ET and seed bits of the window group
+               central ET and seed bits
 lmax           candidate bits (3 x 64), window sum and flags of each core position
 sort.compact   16 slots per size (``SFJ_CS_*`` record)
 pu             16 slots per size with ET_sub added (``SFJ_PS_*`` record)
@@ -335,9 +275,23 @@ mht            per size MHTx and MHTy (3 x 33, two's complement), saturated flag
 tx             output frame
 ============== ==================================================================
 
-The rows of the lbuf and win vectors are those of the window group, row r
-being centre row 4g+2+r of window group g. lmax and the later units use
-the rows of the row group again.
+The bottom row selected by lbuf for size s and centre row c is
+``min(c+H, 39)``, with H the active half height of the size. The top row is
+``max(c-H, 0) - 1``, and row -1 reads as zero. While it selects for window
+group j, lbuf holds the 17 rows from 4j-5 to 4j+11: its input group j+2,
+groups j+1, j and j-1 and the last row of group j-2. Clipping keeps every
+selected row inside rows 0 to 39 of the crossing, so a held row of the
+crossing before or a flush slot is never selected. Centre rows -2, -1, 40
+and 41 leave with central ET and seed bits zero.
+
+The select of each bottom and top row is one-hot over the rows that some
+window group and legal H can reach (at most six), and it is registered a
+clock ahead. It is decoded from the slot of the input token plus one and
+from the heights that the unit will hold in the next clock, so the output
+register is fed by an AND-OR of the held rows alone. lbuf loads its active
+heights from ``s_cfg_height`` with the input token that has ``valid``,
+``first`` and ``swap`` set, so every slot of a crossing uses one height set.
+win reads no group number and is unchanged.
 
 lmax decides row group j (rows 4j to 4j+3) in the clock in which window
 group j arrives. It keeps rows 2 and 3 of window group j-1 (rows 4j and
@@ -349,6 +303,25 @@ decision on row group j+1 reads them again. A row group is decided only
 when window groups j-1 and j come in consecutive clocks of one crossing.
 Rows above row 0 and below row 39 are left out by the group number, not by
 their seed bits.
+
+pu forms the prefix P from the densities of the cond tap. Group j of a
+crossing passes the cond tap at P+11+j, its densities are ready at
+P+17+j, and the lower 14 bits of its prefix are in a register at P+20+j,
+the upper bits a clock later. In clock P+22+j the prefix registers hold
+rows 4j-7 to 4j+9, from the last three rows of group j-2 to the first two
+of group j+2, and the active half height picks the bottom row
+min(c+H, 39) and the top row max(c-H, 0) - 1 of every size and centre
+row. The lower bits are differenced in that clock and the upper bits in
+P+23+j, the ceiling of the pileup is registered at P+25+j, and the
+compacted slots of group j are subtracted in that clock. Rows below row
+39 are read from the two flush slots, which keep row 39, and rows above
+row 0 from the slots ahead of group 0, which are cleared.
+
+pu keeps two copies of the half heights. The first loads from the
+cond-tap token with ``valid``, ``first`` and ``swap`` set (P+11), like the
+cap. The upper bits of group 9 are differenced until P+20 of the next
+crossing, so the differences read a second copy, which takes the first
+when slot 0 reaches the differences and holds it from P+22.
 
 The compactor takes candidate bits only in a clock whose token carries a
 group. Candidates that lmax still holds from before a reset are dropped in
