@@ -137,9 +137,9 @@ from the bottom row in every column and then column x-h-1 from column x+h.
 The sums wrap modulo 2^17 and the saturated and bad counts modulo 2^7,
 which stays exact because the largest window holds 117 towers.
 
-pu no longer holds its densities for a clock to wait for the compactor.
-That clock goes to the look-ahead, so the prefix reaches row 4j+9 in the
-clock in which group j is differenced.
+pu has no hold stage between its densities and its prefix. The clock
+that the compactor leaves spare goes to the look-ahead, so the prefix
+reaches row 4j+9 in the clock in which group j is differenced.
 
 Missing HT
 ~~~~~~~~~~
