@@ -44,13 +44,23 @@ spy_slot   27:25     Spy ring slot of the crossing
 
 The look-ahead stages rewrite ``gvalid`` and ``group``. Up to sat, slot j
 carries group j (slots 0 to 9). lbuf and win carry window group g in slot
-g+2 (slots 1 to 11, window groups -1 to 9), as a 4-bit two's complement
-number with ``4'hF`` for -1, and slot 0 has ``gvalid`` low. Window group g
+g+2 (slots 1 to 11, window groups -1 to 9), as a 4-bit number modulo 16
+with ``4'hF`` for -1, and slot 0 has ``gvalid`` low. Window group g
 holds centre rows 4g+2 to 4g+5. lmax and every later stage carry row group
 j in slot j+2 (slots 2 to 11). A group never moves into a slot of another crossing.
 
 Units load their active configuration from the shadow copy of ``sfj_csr``
 when they hold a token with ``valid``, ``first`` and ``swap`` set.
+
+A unit reads the window group ``4'hF`` as -1 and every other value as it
+stands. Read as a 4-bit signed number the field would give -8 and -7 for
+window groups 8 and 9.
+
+The window heights reach lbuf and pu on ``m_cfg_height``, with H of size s
+in bits 3s+2:3s. Every active copy resets to ``SFJ_HEIGHTS_RESET``, the
+square windows, and changes only at a first slot, so every slot of a
+crossing uses one height set. lbuf loads its copy from its input token and
+pu from the token of its cond tap, as described after the unit interfaces.
 
 Stage timing
 ------------
@@ -102,6 +112,34 @@ error flags leave rx with ``m_flags_valid`` high for one clock at P+21,
 with the crossing number. During playback the register block drives beat k
 of the replayed crossing on ``m_play_data`` with ``m_play_valid`` high in
 P+8+k, and the receivers take it in place of every deskewed lane word.
+
+Window groups
+~~~~~~~~~~~~~
+
+lbuf and win carry window group g in slot g+2, so window group 9 leaves
+lbuf at P+27 and win at P+29, one slot later than the last row group did.
+lmax decides row group j from window groups j-1 and j in the clock in
+which window group j arrives (P+20+j) and sends it two clocks later in
+slot j+2 (P+22+j), so group 9 still leaves lmax at P+31 and every later
+stage keeps its timing.
+
+lbuf selects from 17 rows of the summed-area table and of both count
+tables. At 31 bits a tower (17 for the sum and 7 for each count) these
+rows are 14,756 bits, of which the 13 rows in lbuf's own registers are
+11,284 flops and group j+2 is its input. The central ET and seed bits are
+regrouped beside the rows. Centre rows 0 and 1 of window group j are rows
+2 and 3 of row group j, and centre rows 2 and 3 are rows 0 and 1 of row
+group j+1. The window sums, central ET and seed bits of the lbuf and win
+vectors are placed as before, row r being centre row 4g+2+r.
+
+win forms each window from the selected rows in two clocks, the top row
+from the bottom row in every column and then column x-h-1 from column x+h.
+The sums wrap modulo 2^17 and the saturated and bad counts modulo 2^7,
+which stays exact because the largest window holds 117 towers.
+
+pu has no hold stage between its densities and its prefix. The clock
+that the compactor leaves spare goes to the look-ahead, so the prefix
+reaches row 4j+9 in the clock in which group j is differenced.
 
 Missing HT
 ~~~~~~~~~~
