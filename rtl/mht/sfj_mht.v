@@ -41,7 +41,12 @@ module sfj_mht (
   localparam integer POOL = ROWS + 2 * STEPS;
 
   // Active configuration
-  reg  [          NS*ETW-1:0] sum_thr_reg;
+  // The thresholds are held in copies, each read by a quarter of the jets,
+  // and marked keep, because synthesis merges them with the copy of the tx
+  // sums, and the merged register drove every comparison of both units.
+  localparam integer THR_COPIES = 4;
+  localparam integer COPY_JETS = NSLOT / THR_COPIES;
+  (* keep *)reg  [THR_COPIES*NS*ETW-1:0] sum_thr_reg;
   wire                        thr_load;
   reg  [`SFJ_MHT_TABLE_W-1:0] cos_reg;
   reg  [`SFJ_MHT_TABLE_W-1:0] sin_reg;
@@ -178,9 +183,9 @@ module sfj_mht (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      sum_thr_reg <= {(NS * ETW) {1'b0}};
+      sum_thr_reg <= {(THR_COPIES * NS * ETW) {1'b0}};
     end else if (thr_load) begin
-      sum_thr_reg <= s_cfg_sum_thr;
+      sum_thr_reg <= {THR_COPIES{s_cfg_sum_thr}};
     end
   end
 
@@ -204,7 +209,7 @@ module sfj_mht (
         wire           passed;
         assign jet = s_cal_jet[(s*NSLOT+i)*JW+:JW];
         assign et = jet[`SFJ_JET_ETF];
-        assign passed = at_least(et, sum_thr_reg[s*ETW+:ETW]);
+        assign passed = at_least(et, sum_thr_reg[((i/COPY_JETS)*NS+s)*ETW+:ETW]);
 
         assign counted[i] = s_cal_tok[`SFJ_TOK_GVALID] & jet[`SFJ_JET_VALID] & passed;
         assign sat[i] = counted[i] & jet[`SFJ_JET_SAT];
