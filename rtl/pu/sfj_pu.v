@@ -255,12 +255,15 @@ module sfj_pu (
       localparam integer HALF = `SFJ_HALF(s);
       localparam [HW-1:0] SQUARE = HALF[HW-1:0];
       localparam [HW-1:0] TALLEST = HEIGHT_MAX[HW-1:0];
-      wire [HW-1:0] height = diff_height_reg[s*HW+:HW];
+      wire [HW-1:0] height = diff_height_load ? height_reg[s*HW+:HW] : diff_height_reg[s*HW+:HW];
       wire [HEIGHT_MAX:HALF] pick;
+      localparam [HEIGHT_MAX:HALF] SQUARE_PICK = {{(HEIGHT_MAX - HALF) {1'b0}}, 1'b1};
 
-      // Decode the half height
-      // A height outside its range, which the register block refuses,
-      // picks the square window.
+      // Decode the next staged half height
+      // The decode is registered, one pick register for each centre row,
+      // because the select of the row choice fans out to four prefix rows
+      // of 30 bits in the clock of the difference. A height outside its
+      // range, which the register block refuses, picks the square window.
       for (tall = HALF; tall <= HEIGHT_MAX; tall = tall + 1) begin : g_pick
         localparam integer TALL = tall;
         if (tall == HALF) begin : g_square
@@ -272,16 +275,26 @@ module sfj_pu (
 
       for (c = 0; c < ROWS; c = c + 1) begin : g_centre
         localparam integer PILE = s * ROWS + c;
-        reg  [    PW-1:0] bottom;
-        reg  [    PW-1:0] top;
-        wire [    FRAC:0] low_diff;
-        wire [HIGH_W-1:0] high_diff;
-        wire [ LOW_W-1:0] low_wide;
-        wire [ LOW_W-1:0] low_scale;
-        wire [CEIL_W-1:0] high_wide;
-        wire [CEIL_W-1:0] high_scale;
-        wire [ LOW_W-1:0] low_part;
-        wire [CEIL_W-1:0] negated_ceil_next;
+        (* keep *)reg  [HEIGHT_MAX:HALF] pick_reg;
+        reg  [         PW-1:0] bottom;
+        reg  [         PW-1:0] top;
+        wire [         FRAC:0] low_diff;
+        wire [     HIGH_W-1:0] high_diff;
+        wire [      LOW_W-1:0] low_wide;
+        wire [      LOW_W-1:0] low_scale;
+        wire [     CEIL_W-1:0] high_wide;
+        wire [     CEIL_W-1:0] high_scale;
+        wire [      LOW_W-1:0] low_part;
+        wire [     CEIL_W-1:0] negated_ceil_next;
+
+        // Register the row pick of the staged heights
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            pick_reg <= SQUARE_PICK;
+          end else begin
+            pick_reg <= pick;
+          end
+        end
 
         // Pick the window rows, bottom 4j+c+H and top 4j+c-H-1
         // Rows past 39 are flush slots, which hold row 39, and rows above 0
@@ -291,7 +304,7 @@ module sfj_pu (
           bottom = {PW{1'b0}};
           top = {PW{1'b0}};
           for (k = HALF; k <= HEIGHT_MAX; k = k + 1) begin
-            if (pick[k]) begin
+            if (pick_reg[k]) begin
               bottom = bottom | window[(c+k+7)*PW+:PW];
               top = top | window[(c-k+6)*PW+:PW];
             end
