@@ -47,62 +47,62 @@ module sfj_mht (
   localparam integer THR_COPIES = 4;
   localparam integer COPY_JETS = NSLOT / THR_COPIES;
   (* keep *)reg  [THR_COPIES*NS*ETW-1:0] sum_thr_reg;
-  wire                        thr_load;
-  reg  [`SFJ_MHT_TABLE_W-1:0] cos_reg;
-  reg  [`SFJ_MHT_TABLE_W-1:0] sin_reg;
-  wire                        table_load;
+  wire                         thr_load;
+  reg  [ `SFJ_MHT_TABLE_W-1:0] cos_reg;
+  reg  [ `SFJ_MHT_TABLE_W-1:0] sin_reg;
+  wire                         table_load;
 
   // Column sums
-  reg  [              TW-1:0] select_tok_reg;
-  reg  [   NS*COLS*NSLOT-1:0] match_reg;
-  reg  [   NS*COLS*NSLOT-1:0] low_reg;
-  reg  [    NS*NSLOT*ETW-1:0] et_reg;
-  reg  [              NS-1:0] select_sat_reg;
-  reg  [              TW-1:0] pick_tok_reg;
-  reg  [     NS*COLS*ETW-1:0] first_et_reg;
-  reg  [     NS*COLS*ETW-1:0] second_et_reg;
-  reg  [              NS-1:0] pick_sat_reg;
-  reg                         group_first_reg;
-  reg                         group_last_reg;
-  reg  [     NS*COLS*CSW-1:0] colsum_reg;
-  reg  [     NS*COLS*CSW-1:0] colsum_next;
-  reg  [              NS-1:0] sat_reg;
-  wire [              NS-1:0] sat_next;
+  reg  [               TW-1:0] select_tok_reg;
+  reg  [    NS*COLS*NSLOT-1:0] match_reg;
+  reg  [    NS*COLS*NSLOT-1:0] low_reg;
+  reg  [     NS*NSLOT*ETW-1:0] et_reg;
+  reg  [               NS-1:0] select_sat_reg;
+  reg  [               TW-1:0] pick_tok_reg;
+  reg  [      NS*COLS*ETW-1:0] first_et_reg;
+  reg  [      NS*COLS*ETW-1:0] second_et_reg;
+  reg  [               NS-1:0] pick_sat_reg;
+  reg                          group_first_reg;
+  reg                          group_last_reg;
+  reg  [      NS*COLS*CSW-1:0] colsum_reg;
+  reg  [      NS*COLS*CSW-1:0] colsum_next;
+  reg  [               NS-1:0] sat_reg;
+  wire [               NS-1:0] sat_next;
 
   // Copy of the finished crossing
-  wire                        copy_load;
-  reg  [     NS*COLS*CSW-1:0] copy_colsum_reg;
-  reg  [              NS-1:0] copy_sat_reg;
-  reg  [              TW-1:0] copy_tok_reg;
+  wire                         copy_load;
+  reg  [      NS*COLS*CSW-1:0] copy_colsum_reg;
+  reg  [               NS-1:0] copy_sat_reg;
+  reg  [               TW-1:0] copy_tok_reg;
 
   // Read control
-  reg                         read_reg;
-  reg  [          PAIR_W-1:0] read_index_reg;
-  reg                         operand_valid_reg;
-  reg  [          PAIR_W-1:0] operand_index_reg;
-  reg                         row_valid_reg;
-  reg  [          PAIR_W-1:0] row_index_reg;
-  reg                         product_valid_reg;
-  reg  [          PAIR_W-1:0] product_index_reg;
-  wire                        vector_first;
-  wire                        vector_last;
+  reg                          read_reg;
+  reg  [           PAIR_W-1:0] read_index_reg;
+  reg                          operand_valid_reg;
+  reg  [           PAIR_W-1:0] operand_index_reg;
+  reg                          row_valid_reg;
+  reg  [           PAIR_W-1:0] row_index_reg;
+  reg                          product_valid_reg;
+  reg  [           PAIR_W-1:0] product_index_reg;
+  wire                         vector_first;
+  wire                         vector_last;
 
   // Products and vector sums
-  reg  [        NS*2*CSW-1:0] operand_colsum;
-  reg  [        NS*2*CSW-1:0] operand_colsum_reg;
-  reg  [        MULTS*CW-1:0] operand_coef;
-  reg  [        MULTS*CW-1:0] operand_coef_reg;
-  reg  [     NS*MULTS*VW-1:0] row_sum_reg;
-  reg  [     NS*MULTS*VW-1:0] row_carry_reg;
-  reg  [     NS*MULTS*VW-1:0] product_reg;
-  reg  [         NS*2*VW-1:0] vector_reg;
-  wire [         NS*2*VW-1:0] vector_next;
+  reg  [         NS*2*CSW-1:0] operand_colsum;
+  reg  [         NS*2*CSW-1:0] operand_colsum_reg;
+  reg  [         MULTS*CW-1:0] operand_coef;
+  reg  [         MULTS*CW-1:0] operand_coef_reg;
+  reg  [      NS*MULTS*VW-1:0] row_sum_reg;
+  reg  [      NS*MULTS*VW-1:0] row_carry_reg;
+  reg  [      NS*MULTS*VW-1:0] product_reg;
+  reg  [          NS*2*VW-1:0] vector_reg;
+  wire [          NS*2*VW-1:0] vector_next;
 
   // Result
-  reg  [              XW-1:0] result_xnum_reg;
-  reg  [           NS*VW-1:0] result_x_reg;
-  reg  [           NS*VW-1:0] result_y_reg;
-  reg  [              NS-1:0] result_sat_reg;
+  reg  [               XW-1:0] result_xnum_reg;
+  reg  [            NS*VW-1:0] result_x_reg;
+  reg  [            NS*VW-1:0] result_y_reg;
+  reg  [               NS-1:0] result_sat_reg;
 
   // Add with a parallel prefix carry
   // The synthesis maps a plain addition to a ripple chain, which is too slow
