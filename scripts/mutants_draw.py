@@ -5,7 +5,9 @@ Draws RTL lines for the units that have RTL and fewer rows in the mutant
 table than their share, picks each line's one-line fault from a fixed list
 of operators and appends the rows. Existing rows are never rewritten, and a
 row that left the table is made up by a new draw. Each unit is drawn from
-its own seed, so a draw does not depend on which other units exist.
+its own seed, so a draw does not depend on which other units exist. A
+unit that a later feature changed gets the share of that feature on top
+of its first share.
 """
 
 import argparse
@@ -25,10 +27,10 @@ PREFERRED_TESTS = {
     "sfj_ttc": "marker_errors",
     "sfj_cond": "core_halo",
     "sfj_sat": "random",
-    "sfj_lbuf": "random",
+    "sfj_lbuf": "tall_random",
     "sfj_win": "random",
-    "sfj_pu": "pileup_above",
-    "sfj_lmax": "plateau",
+    "sfj_pu": "tall_random",
+    "sfj_lmax": "tall_eta_edge",
     "sfj_cal": "random",
     "sfj_sort": "random",
     "sfj_tx": "basic",
@@ -63,6 +65,26 @@ SHARES = {
     "sfj_merge_tx": (1, 0),
     "sfj_merge_csr": (1, 1),
 }
+
+# Shares added when a later feature changed a unit, as (control, data),
+# drawn on top of the unit's first share
+FEATURE_SHARES = {
+    "elongated windows": {
+        "sfj_lbuf": (1, 1),
+        "sfj_lmax": (1, 1),
+        "sfj_pu": (1, 1),
+        "sfj_csr": (1, 1),
+    },
+}
+
+
+def unit_share(unit):
+    control, data = SHARES[unit]
+    for shares in FEATURE_SHARES.values():
+        extra_control, extra_data = shares.get(unit, (0, 0))
+        control += extra_control
+        data += extra_data
+    return control, data
 
 SKIP_START = re.compile(
     r"^\s*(module|endmodule|input|output|inout|(wire|reg|logic)\b(?!.*=)|integer|genvar|localparam|"
@@ -290,7 +312,8 @@ def main():
 
     added = []
     carry = {True: 0, False: 0}
-    for unit, (control_count, data_count) in SHARES.items():
+    for unit in SHARES:
+        control_count, data_count = unit_share(unit)
         # Rows that left the table are made up by new draws
         control_count -= counts.get((unit, "control"), 0)
         data_count -= counts.get((unit, "data"), 0)
