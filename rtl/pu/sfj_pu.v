@@ -275,7 +275,10 @@ module sfj_pu (
 
       for (c = 0; c < ROWS; c = c + 1) begin : g_centre
         localparam integer PILE = s * ROWS + c;
-        (* keep *)reg  [HEIGHT_MAX:HALF] pick_reg;
+        (* keep *)reg  [HEIGHT_MAX:HALF] pick_bottom_low_reg;
+        (* keep *)reg  [HEIGHT_MAX:HALF] pick_bottom_high_reg;
+        (* keep *)reg  [HEIGHT_MAX:HALF] pick_top_low_reg;
+        (* keep *)reg  [HEIGHT_MAX:HALF] pick_top_high_reg;
         reg  [         PW-1:0] bottom;
         reg  [         PW-1:0] top;
         wire [         FRAC:0] low_diff;
@@ -288,11 +291,19 @@ module sfj_pu (
         wire [     CEIL_W-1:0] negated_ceil_next;
 
         // Register the row pick of the staged heights
+        // Each half of each row has its own copy, marked keep, so that a
+        // pick drives about 15 bits rather than 60.
         always @(posedge clk) begin
           if (!rst_n) begin
-            pick_reg <= SQUARE_PICK;
+            pick_bottom_low_reg  <= SQUARE_PICK;
+            pick_bottom_high_reg <= SQUARE_PICK;
+            pick_top_low_reg     <= SQUARE_PICK;
+            pick_top_high_reg    <= SQUARE_PICK;
           end else begin
-            pick_reg <= pick;
+            pick_bottom_low_reg  <= pick;
+            pick_bottom_high_reg <= pick;
+            pick_top_low_reg     <= pick;
+            pick_top_high_reg    <= pick;
           end
         end
 
@@ -304,9 +315,17 @@ module sfj_pu (
           bottom = {PW{1'b0}};
           top = {PW{1'b0}};
           for (k = HALF; k <= HEIGHT_MAX; k = k + 1) begin
-            if (pick_reg[k]) begin
-              bottom = bottom | window[(c+k+7)*PW+:PW];
-              top = top | window[(c-k+6)*PW+:PW];
+            if (pick_bottom_low_reg[k]) begin
+              bottom[FRAC-1:0] = bottom[FRAC-1:0] | window[(c+k+7)*PW+:FRAC];
+            end
+            if (pick_bottom_high_reg[k]) begin
+              bottom[PW-1:FRAC] = bottom[PW-1:FRAC] | window[(c+k+7)*PW+FRAC+:PW-FRAC];
+            end
+            if (pick_top_low_reg[k]) begin
+              top[FRAC-1:0] = top[FRAC-1:0] | window[(c-k+6)*PW+:FRAC];
+            end
+            if (pick_top_high_reg[k]) begin
+              top[PW-1:FRAC] = top[PW-1:FRAC] | window[(c-k+6)*PW+FRAC+:PW-FRAC];
             end
           end
         end
