@@ -90,6 +90,10 @@ module sfj_csr (
   reg write_ok_reg;
   reg decision_reg;
   reg [WORD_ADDR_W-1:0] access_addr_reg;
+  // The shadow registers decode their own copy of the address, marked keep,
+  // because the one copy fanned out to every select and read term of the
+  // block and its read path missed the clock in the whole instance.
+  (* keep *)reg [WORD_ADDR_W-1:0] cfg_addr_reg;
   reg access_write_reg;
   reg [31:0] wdata_reg;
   reg [3:0] wstrb_reg;
@@ -140,11 +144,13 @@ module sfj_csr (
     if (!rst_n) begin
       decision_reg     <= 1'b0;
       access_addr_reg  <= {WORD_ADDR_W{1'b0}};
+      cfg_addr_reg     <= {WORD_ADDR_W{1'b0}};
       access_write_reg <= 1'b0;
     end else begin
       decision_reg <= setup;
       if (setup) begin
         access_addr_reg  <= s_apb_paddr[ADDR_W-1:2];
+        cfg_addr_reg     <= s_apb_paddr[ADDR_W-1:2];
         access_write_reg <= s_apb_pwrite;
       end
     end
@@ -314,7 +320,7 @@ module sfj_csr (
   sfj_csr_cfg u_cfg (
       .clk          (clk),
       .rst_n        (rst_n),
-      .s_word_addr  (access_addr_reg),
+      .s_word_addr  (cfg_addr_reg),
       .s_write      (access_write_reg),
       .s_write_apply(write_apply),
       .s_wdata      (wdata_reg),
