@@ -36,9 +36,12 @@ ifeq ($(UNIT),sfj_lbuf)
 # way, and the 490 um die that they fit gave a clock tree about 450 ps
 # deep, too deep for hold at the inputs. With pins on three layers each way
 # a 170 um die holds 42,638 pin slots and its tree is about 250 ps deep
-# (390 ps on a 300 um die).
-export DIE_AREA = 0 0 170 170
-export CORE_AREA = 2 2 168 168
+# (390 ps on a 300 um die). The row select of the programmable window
+# heights chooses each output row among up to six held rows, and at 170 um
+# global routing left hundreds of gcell edges short of tracks, so the die
+# is 200 um.
+export DIE_AREA = 0 0 200 200
+export CORE_AREA = 2 2 198 198
 else
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
