@@ -52,6 +52,9 @@ Record                   Meaning
 ``LANE i trlm hh``       Lane i's trailer marker byte is hh instead of 5A
 ``LANE i off``           Lane i sends no frame in this slot
 ``TOW i t0 ... t39``     Lane i's 40 towers, rows 0 to 39, 3 hex digits each
+``PRESET p k i v``       The lane counter of kind k (``miss``, ``mism`` or
+                         ``crc``) of lane i holds v (0 to 65535) from phase p
+                         of the slot on, and counts on from there
 ``END n``                n clocks after the last slot, at least 80
 ======================== ======================================================
 
@@ -176,7 +179,10 @@ The model stops with an error instead of guessing in these cases:
 * an ``ORBIT_LEN`` write that completes within 3 clocks of a wrap or lock;
 * a ``SWAP_REQ`` that acts one or two clocks after a swapping marker;
 * a reset within two clocks of a swap, or a frame that runs past the end of
-  the file.
+  the file;
+* a ``PRESET`` within 3 clocks of a reset, of a ``CNT_CLEAR`` acting or of a
+  read of the same counter, or inside the update window (P+8 to P+50,
+  widened by the same 3 clocks) of a lane flag that the counter counts.
 
 Independent checks
 ------------------

@@ -11,6 +11,8 @@ MAX_SKEW = 6
 HEADER_MARKER = 0xA5
 TRAILER_MARKER = 0x5A
 EVENT_TITLE = "sfj-events 1"
+COUNTER_KINDS = ("miss", "mism", "crc")
+COUNT_MAX = 0xFFFF
 
 
 class Slot:
@@ -20,6 +22,7 @@ class Slot:
         self.swen = None
         self.resets = []
         self.apb = []
+        self.presets = []
         self.comments = []
 
 
@@ -151,6 +154,8 @@ def read(path):
                         slot.apb.append((phase, "R", int(body[3], 16), 0, 0))
                     else:
                         raise ValueError("APB kind must be W or R")
+                elif key == "PRESET":
+                    slot.presets.append(_preset_record(body))
                 elif key == "LANE":
                     _lane_record(events, current, body)
                 elif key == "TOW":
@@ -180,6 +185,20 @@ def _phase(text):
     if not 0 <= phase < SLOT_CLOCKS:
         raise ValueError("phase out of range")
     return phase
+
+
+def _preset_record(body):
+    """(phase, kind, lane, value) of a counter preset."""
+    if len(body) != 5:
+        raise ValueError("PRESET takes a phase, a counter kind, a lane and a value")
+    phase, kind, lane, value = _phase(body[1]), body[2], int(body[3]), int(body[4])
+    if kind not in COUNTER_KINDS:
+        raise ValueError(f"unknown counter kind {kind}")
+    if not 0 <= lane < LANES:
+        raise ValueError("lane out of range")
+    if not 0 <= value <= COUNT_MAX:
+        raise ValueError("counter value out of range")
+    return phase, COUNTER_KINDS.index(kind), lane, value
 
 
 def _lane_record(events, slot, body):
@@ -232,6 +251,8 @@ def write(events, path, progress=None):
                     out.write(f"APB {phase} W {addr:04x} {data:08x} {strb:x}\n")
                 else:
                     out.write(f"APB {phase} R {addr:04x}\n")
+            for phase, kind, lane, value in sorted(slot.presets):
+                out.write(f"PRESET {phase} {COUNTER_KINDS[kind]} {lane} {value}\n")
             for lane in range(LANES):
                 if events.skew[k, lane]:
                     out.write(f"LANE {lane} skew {events.skew[k, lane]}\n")

@@ -42,6 +42,9 @@ SWAP_BUSY_LAST = 49
 # specification gives no exact figure. A read whose value depends on where
 # inside the range the event lands gets x nibbles.
 LANE_EVENT_DELAY = range(8, 51)
+# A counter preset must keep this many clocks on each side clear of resets,
+# clears, reads of the counter and the update window of its lane flags.
+PRESET_GUARD = 3
 MARKER_ERROR_DELAY = range(2, 5)
 LATENCY_DELAY = range(0, 4)
 WRAP_DELAY = range(0, 3)
@@ -1283,12 +1286,46 @@ class Model:
 
     # Deferred counter reads
 
+    def counter_presets(self, flags, starts):
+        """Lane counter presets by (kind, lane), as sorted (clock, value) lists.
+
+        The testbench writes a preset straight into the counter, so it is
+        refused where the counter may change or be read near its clock.
+        """
+        presets = {}
+        for k, slot in enumerate(self.events.slots):
+            for phase, kind, lane, value in slot.presets:
+                presets.setdefault((kind, lane), []).append((self.events.slot_clock(k, phase), value))
+        if not presets:
+            return presets
+        reads = {}
+        for position, setup, addr in self.deferred:
+            base = addr & 0xF80
+            reads.setdefault((COUNTER_BASES[base], (addr - base) // 4), []).append(setup)
+        low = self.streams.rst_low
+        for (kind, lane), entries in presets.items():
+            events = starts[flags[kind][:, lane]]
+            for clock, value in entries:
+                first, last = clock - PRESET_GUARD, clock + PRESET_GUARD
+                place = f"preset of {sfj_events.COUNTER_KINDS[kind]} counter {lane} in clock {clock}"
+                if first < 0 or low[first : last + 1].any():
+                    raise Ambiguous(f"{place} meets a reset")
+                if ((events + LANE_EVENT_DELAY[0] <= last) & (events + LANE_EVENT_DELAY[-1] >= first)).any():
+                    raise Ambiguous(f"{place} meets a lane flag that may be counted then")
+                if any(first <= c <= last for c in self.cnt_clears_all):
+                    raise Ambiguous(f"{place} meets a CNT_CLEAR")
+                if any(first <= setup <= last for setup in reads.get((kind, lane), [])):
+                    raise Ambiguous(f"{place} meets a read of the counter")
+            entries.sort()
+        return presets
+
     def resolve_counters(self):
         flags = (self.missing, self.mismatch, self.badcrc)
         starts = np.array([c.start for c in self.live], np.int64)
         low = self.streams.rst_low
         resets = [0] + (np.flatnonzero(low[:-1] & ~low[1:]) + 1).tolist()
         cnt_clears = self.cnt_clears_all
+        presets = self.counter_presets(flags, starts)
         for position, setup, addr in self.deferred:
             if setup >= self.beyond_end + LANE_EVENT_DELAY[0]:
                 raise Ambiguous(f"lane counter read in clock {setup} may count a crossing whose frame "
@@ -1299,11 +1336,17 @@ class Model:
             events = starts[flags[kind][:, lane]]
             reset_end = max(r for r in resets if r <= setup)
             lower = max([reset_end] + [c for c in cnt_clears if reset_end <= c <= setup])
+
+            # Count on from the last preset after the clear or reset
+            start = 0
+            for clock, value in presets.get((kind, lane), []):
+                if lower <= clock <= setup:
+                    lower, start = clock, value
             values = []
             for delay in LANE_EVENT_DELAY:
                 arrival = events + delay
                 count = int(((arrival >= lower) & (arrival <= setup) & (events >= reset_end)).sum())
-                values.append(min(count, 0xFFFF))
+                values.append(min(start + count, 0xFFFF))
             self.responses[position][1] = values
             self.responses[position][3] = "lane counter: the clock in which a lane flag is counted is not specified"
 
