@@ -18,6 +18,8 @@ package tb_pkg;
   localparam bit [15:0] ADDR_SPY_OUT_FIRST = 16'hE000;
   localparam bit [15:0] ADDR_SPY_OUT_END = 16'hEC00;
   localparam int SPY_IN_WORDS = 42;
+  localparam int COUNTER_KINDS = 3;
+  localparam int COUNT_W = 16;
 
   localparam int CTRL_RESYNC = 1;
 

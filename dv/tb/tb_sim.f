@@ -2,3 +2,4 @@
 -f rtl/sfj_chk.f
 -f dv/macros/macros.f
 -f dv/tb/tb_top.f
+dv/tb/tb_counter_preset.sv

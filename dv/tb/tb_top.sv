@@ -8,6 +8,7 @@ module tb_top;
   // 480 MHz one, and a log time t in ns is clock (t - 1) / 2.
   localparam realtime HALF_PERIOD = 1ns;
   localparam int PROGRESS_SLOTS = 1000;
+  localparam int COUNTERS = COUNTER_KINDS * LANES;
 
   // Clock and pins
   logic clk = 1'b0;
@@ -139,6 +140,8 @@ module tb_top;
   bit [15:0] slot_apb_addr[BEATS];
   bit [31:0] slot_apb_data[BEATS];
   bit [3:0] slot_apb_strobe[BEATS];
+  bit [COUNTERS-1:0] slot_preset_given[BEATS];
+  bit [COUNTERS*COUNT_W-1:0] slot_preset_value[BEATS];
   int lane_skew[LANES];
   int lane_crossing[LANES];
   bit [7:0] lane_header_marker[LANES];
@@ -170,6 +173,15 @@ module tb_top;
   int unsigned apb_count;
   int unsigned mark_count;
   int unsigned reset_count;
+
+  // Lane counter presets of the next clock, written by tb_counter_preset
+  bit preset_due;
+  int unsigned preset_clock;
+  bit [COUNTERS-1:0] preset_given;
+  bit [COUNTERS*COUNT_W-1:0] preset_value;
+  int unsigned preset_asked;
+  int unsigned preset_written;
+  int unsigned preset_errors;
 
   task automatic event_error(input string message);
     $display("ERROR: tb: %s:%0d: %s", events_path, line_number, message);
@@ -275,6 +287,7 @@ module tb_top;
       slot_mark[index] = 0;
       slot_reset[index] = 0;
       slot_apb[index] = 0;
+      slot_preset_given[index] = '0;
     end
     slot_swen_given = 0;
     for (int index = 0; index < LANES; index++) begin
@@ -324,6 +337,15 @@ module tb_top;
           slot_apb_addr[phase] = address[15:0];
           slot_apb_data[phase] = field == "W" ? data : 0;
           slot_apb_strobe[phase] = field == "W" ? strobe[3:0] : 0;
+        end
+      end else if (keyword == "PRESET") begin
+        count = $sscanf(next_line, "PRESET %d %s %d %d", phase, field, lane, value);
+        number = field == "miss" ? 0 : field == "mism" ? 1 : field == "crc" ? 2 : COUNTER_KINDS;
+        if (count != 4 || phase >= BEATS || number >= COUNTER_KINDS || lane >= LANES || value > 16'hFFFF) begin
+          event_error("unparsed PRESET record");
+        end else begin
+          slot_preset_given[phase][LANES*number+lane] = 1;
+          slot_preset_value[phase][COUNT_W*(LANES*number+lane)+:COUNT_W] = value[COUNT_W-1:0];
         end
       end else if (keyword == "LANE") begin
         count = $sscanf(next_line, "LANE %d %s", lane, field);
@@ -440,6 +462,7 @@ module tb_top;
 
     if (!events_ended && clock == base + BEATS * slot_count)
       read_slot();
+    preset_due = 0;
 
     in_slot = clock >= base && clock < base + BEATS * slot_count;
     phase = (clock - base) % BEATS;
@@ -452,6 +475,13 @@ module tb_top;
         if (clock + slot_reset[phase] > reset_until)
           reset_until = clock + slot_reset[phase];
         reset_count++;
+      end
+      if (slot_preset_given[phase] != '0) begin
+        preset_due = 1;
+        preset_clock = clock;
+        preset_given = slot_preset_given[phase];
+        preset_value = slot_preset_value[phase];
+        preset_asked += $countones(preset_given);
       end
       if (slot_apb[phase]) begin
         u_apb.start(clock, slot_apb_write[phase], slot_apb_addr[phase], slot_apb_data[phase],
@@ -498,6 +528,8 @@ module tb_top;
     apb_count = 0;
     mark_count = 0;
     reset_count = 0;
+    preset_due = 0;
+    preset_asked = 0;
     rst_n = 1'b0;
     u_monitor.load_expected(expect_path);
     u_monitor.open_received(received_path);
@@ -528,7 +560,14 @@ module tb_top;
     if (u_watchdog.fired)
       errors++;
     u_monitor.finish();
-    total_errors = errors + u_apb.errors + u_monitor.errors;
+    total_errors = errors + u_apb.errors + u_monitor.errors + preset_errors;
+    if (preset_written != preset_asked) begin
+      $display("ERROR: tb: %0d lane counter presets in the event file, %0d written (tb_counter_preset is bound in RTL builds only)",
+               preset_asked, preset_written);
+      total_errors++;
+    end else if (preset_asked != 0) begin
+      $display("tb: %0d lane counter presets written", preset_written);
+    end
 
     $display("tb: %0d slots, %0d lane frames, %0d register transfers, %0d orbit markers, %0d resets",
              slot_count, u_lanes.frames_built, u_apb.transfers, mark_count, reset_count);
