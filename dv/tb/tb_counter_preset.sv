@@ -42,13 +42,24 @@ module tb_counter_preset
     end
   end
 
-  // Move the counter checker's copy of each preset counter too
+  // Hold the counter checker's copy of each preset counter at the preset
   // Its step assertion compares every counter with its value of the clock
-  // before, and a preset is no step.
+  // before, and a preset is no step. The copy is forced for one clock rather
+  // than written, because its own always_ff block must be its only writer.
   for (genvar counter = 0; counter < COUNTERS; counter++) begin : g_checker
-    always @(negedge clk)
-      if (due && given[counter])
-        tb_top.u_dut.u_csr.u_sfj_csr_chk.g_counter[counter].count_prev = value[COUNT_W*counter+:COUNT_W];
+    bit held = 0;
+    bit [COUNT_W-1:0] held_value;
+    always @(negedge clk) begin
+      if (held) begin
+        release tb_top.u_dut.u_csr.u_sfj_csr_chk.g_counter[counter].count_prev;
+        held = 0;
+      end
+      if (due && given[counter]) begin
+        held_value = value[COUNT_W*counter+:COUNT_W];
+        force tb_top.u_dut.u_csr.u_sfj_csr_chk.g_counter[counter].count_prev = held_value;
+        held = 1;
+      end
+    end
   end
 
 endmodule
