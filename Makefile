@@ -1,6 +1,7 @@
 # sandflat-jf build and checks
 #
 # make ci                       lint test elab mutants coverage formal, the checks of CI
+# make test-long                the long tests of dv/tests/tests_long.txt, outside CI
 # make synth [TOP=sfj_merge]    whole-instance (or whole-merger) synthesis and timing
 # make gatesim [TOP=sfj_merge]  one test on the synthesized netlist, from X
 # make pnr [PNR_UNITS=...]      unit-by-unit layout and equivalence
@@ -34,11 +35,12 @@ PYTHON ?= python3
 
 include tools/tools.mk
 
-.PHONY: help ci lint test accuracy coverage formal mutants mutants-draw synth pnr clean
+.PHONY: help ci lint test test-long accuracy coverage formal mutants mutants-draw synth pnr clean
 
 help:
-	@echo "targets: lint test elab mutants coverage formal synth gatesim pnr accuracy mutants-draw clean"
+	@echo "targets: lint test test-long elab mutants coverage formal synth gatesim pnr accuracy mutants-draw clean"
 	@echo "CI runs: make lint test elab mutants coverage formal"
+	@echo "test-long runs the full-count tests of dv/tests/tests_long.txt, which CI leaves out"
 
 ci: lint test elab mutants coverage formal
 
@@ -81,6 +83,17 @@ test: export VERILATOR_MALLOC := $(VERILATOR_MALLOC)
 test:
 	$(PYTHON) scripts/run_tests.py --tests dv/tests/tests.txt --known dv/tests/known_issues.txt \
 		--out $(BUILD)/test --jobs $(JOBS) --coverage-config $(COVERAGE_CONFIG) $(COVERAGE_BUILDS)
+
+# Long tests
+# These count a lane counter to 65535 from zero, which takes about 787,000
+# clocks, so CI runs the preset form of counters_saturate instead. They
+# share the builds of make test, which a later make test-long reuses, and
+# keep their results apart from those of make test.
+test-long: export VERILATOR_MALLOC := $(VERILATOR_MALLOC)
+test-long:
+	$(PYTHON) scripts/run_tests.py --tests dv/tests/tests_long.txt --known dv/tests/known_issues.txt \
+		--out $(BUILD)/test --results $(BUILD)/test/results_long.tsv --jobs $(JOBS) \
+		--coverage-config $(COVERAGE_CONFIG) $(COVERAGE_BUILDS)
 
 # ET accuracy target, measured on the frames of the accuracy test
 ACCURACY_SIM ?= verilator

@@ -53,8 +53,10 @@ Scenarios and their named seeds:
                           edited slot played back
   counters            30  lane counters of every kind on every lane, CNT_CLEAR
                           in a quiet gap and inside an event's window
-  counters_saturate   31  crossing mismatches on every lane in 65,600
-                          crossings, MISM_CNT stopping at 65535 (K)
+  counters_saturate   31  every lane counter preset a few counts below 65535,
+                          carried to 65535 by lane faults and held there,
+                          then CNT_CLEAR acting in every phase of a crossing
+                          while saturated counters of each kind count
   spy_play_stop       32  STOP completing in phase 5 of the third crossing of
                           an 8-crossing playback, and in phase 6 in a second
                           playback
@@ -114,6 +116,8 @@ Scenarios and their named seeds:
   mht_table_readback  49  every MHT_COS and MHT_SIN word written with all
                           strobes and a distinct value, most with bits 31:12
                           set, then every word read back
+  counters_saturate_long  50  crossing mismatches on every lane in 65,600
+                              crossings, MISM_CNT stopping at 65535 (K)
 """
 
 import argparse
@@ -1598,10 +1602,70 @@ def scenario_counters(sc, crossings):
         raise ValueError("counters: reads do not fit")
 
 
+def preset_counters(sc, slot, values, phase=0):
+    """Counter presets in a slot, values by (kind, lane)."""
+    for (kind, lane), value in sorted(values.items()):
+        sc.events.slots[slot].presets.append((phase, kind, lane, value))
+
+
+def lane_faults(sc, slot, kinds):
+    """A fault of the given kind (0 missing, 1 mismatch, 2 bad CRC) on every lane."""
+    sc.events.off[slot, kinds == 0] = True
+    sc.events.hdrx[slot, kinds == 1] = (sc.events.slots[slot].xnum + 7) & 0xFFF
+    sc.events.crcbad[slot, kinds == 2] = True
+
+
 def scenario_counters_saturate(sc, crossings):
     lock = 2
+    burst = 24
+    trial_slots = 12
+    first_trial = lock + 132
+    sc.__init__(sc.name, SEEDS["counters_saturate"], first_trial + 36 * trial_slots + 4)
+    sc.mark(lock)
+    sc.number(lock)
+    lanes = np.arange(LANES)
+    counter_read = (MISS_CNT, MISM_CNT, CRC_CNT)
+    every = [counter_read[kind](lane) for kind in range(3) for lane in range(LANES)]
+
+    # Preset every counter 1 to 12 counts short of 65535, so that they saturate at different crossings
+    preset = lock + 2
+    preset_counters(sc, preset, {(kind, lane): 0xFFFF - 1 - (3 * lane + kind) % 12
+                                 for kind in range(3) for lane in range(LANES)})
+    sc.note(preset, "every lane counter preset 1 to 12 counts below 65535")
+    sc.reads(sc.clock(preset, 6), [MISS_CNT(0), MISM_CNT(13), CRC_CNT(27)])
+
+    # Two bursts of faults, each lane's kind rotating, so each counter counts 8 in each burst
+    for first, end in ((lock + 4, lock + 66), (lock + 66, first_trial)):
+        for k in range(first, first + burst):
+            lane_faults(sc, k, (lanes + k) % 3)
+        sc.note(first, f"every lane faults in each of {burst} crossings, its kind rotating")
+        clock = sc.reads(sc.clock(first + burst + 5), every)
+        if sc.events.locate(clock)[0] >= end - 1:
+            raise ValueError("counters_saturate: reads after a burst do not fit")
+
+    # Clear saturated counters of each kind with CNT_CLEAR completing in every phase
+    # Faults come in every crossing, so the read 13 clocks after the write
+    # spans exactly one of them whichever clock the block counts in, and one
+    # of the twelve clears meets an increment.
+    for trial in range(36):
+        kind, phase = divmod(trial, 12)
+        slot = first_trial + trial * trial_slots
+        lane = (7 * phase + 3 * kind) % LANES
+        preset_counters(sc, slot, {(kind, each): 0xFFFE for each in range(LANES)})
+        for k in range(slot + 1, slot + 8):
+            lane_faults(sc, k, np.full(LANES, kind))
+        sc.note(slot, f"kind {kind} counters preset to 65534 and counting, CNT_CLEAR completing in phase {phase}")
+        sc.read(sc.clock(slot + 5, 2), counter_read[kind](lane))
+        done = sc.clock(slot + 6, phase)
+        sc.write(done - WRITE_DONE, CTRL, CNT_CLEAR)
+        clock = sc.read(done + 13, counter_read[kind](lane))
+        sc.read(sc.free(clock), counter_read[(kind + 1) % 3](lane))
+
+
+def scenario_counters_saturate_long(sc, crossings):
+    lock = 2
     count = crossings or 65600
-    sc.__init__(sc.name, SEEDS["counters_saturate"], lock + count + 20)
+    sc.__init__(sc.name, SEEDS["counters_saturate_long"], lock + count + 20)
     sc.mark(lock)
     sc.number(lock)
     # Every header carries the next crossing's number, so every lane is a crossing mismatch
@@ -2563,6 +2627,7 @@ SCENARIOS = {
     "mht_threshold": scenario_mht_threshold,
     "mht_reset": scenario_mht_reset,
     "mht_table_readback": scenario_mht_table_readback,
+    "counters_saturate_long": scenario_counters_saturate_long,
 }
 SEEDS = {name: number for number, name in enumerate(SCENARIOS, 1)}
 
