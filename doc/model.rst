@@ -248,7 +248,10 @@ Scenario                Content
 ``spy_play_stop``       ``STOP`` in a running playback
 ``spy_undefined``       Spy memory bytes that were never written
 ``counters``            Every lane counter of every kind, ``CNT_CLEAR``
-``counters_saturate``   ``MISM_CNT`` of every lane counting to 65535 and holding
+``counters_saturate``   Every lane counter preset 1 to 12 counts below 65535,
+                        carried to 65535 by lane faults and held there, then
+                        ``CNT_CLEAR`` acting in each phase while saturated
+                        counters of each kind count
 ``list_ties``           12 candidates in a row group, more than 12 in a crossing,
                         ties in one group and across groups, tied pairs at list
                         places 12 and 13
@@ -273,6 +276,9 @@ Scenario                Content
                         windows below, and right before and after ``SPY_CTRL`` and
                         ``SPY_PLAY`` writes
 ======================= ==========================================================
+
+``counters_saturate_long`` counts ``MISM_CNT`` of every lane from zero to
+65535 and on, in 65,600 crossings, and runs only under ``make test-long``.
 
 The ``review_*`` and ``register_read_edges`` event files are also kept in
 ``dv/tests/cases``.

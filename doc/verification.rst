@@ -30,6 +30,8 @@ Module                 Role
                        output protocol on its own and writes the received frames
 ``tb_watchdog``        Ends a run that stops producing expected records
 ``tb_pkg``             Constants and the table-driven CRC-32
+``tb_counter_preset``  Writes the lane counter presets of the event file into the design,
+                       bound into ``tb_top`` by ``dv/tb/tb_sim.f`` alone
 ====================== ==================================================================
 
 A clock is numbered by the rising edge that ends it, as in the
@@ -42,6 +44,19 @@ monitor samples the outputs in its own process at the same edge, so it
 sees the values of the clock that the edge ends. Only one process writes
 the inputs, which keeps the order of the BFM calls fixed in every
 simulator.
+
+A ``PRESET`` record of the event file sets lane counters to given values
+without counting up to them. The counters have no load port, so
+``tb_counter_preset`` writes the values straight into the counter register
+of ``sfj_csr_cnt`` (``u_cnt.count_reg``) at the falling edge in the middle
+of the preset clock. It also forces the copy that the register block
+checker keeps for its step assertion (``a_count_step``) to the same values
+until the next falling edge, because a preset is no step. A preset counter
+that counts or clears at the end of that clock would lose its preset, so
+the testbench fails the run there. The model refuses such a file before
+the simulator starts (see :doc:`model`). The gate-level build has no such
+register and does not bind the module, so a ``PRESET`` record fails its
+run there.
 
 The lane model keeps a ring of 32 words per lane. A slot's frames are
 written into the ring when the slot is read, one clock before its phase 0.
@@ -270,7 +285,15 @@ Test                    Seed  Stimulus
 ``review_badcrc_reach`` 23    A bad CRC on lane 14 beside a jet at column 12
 ``review_resync``       24    ``RESYNC`` in slot 4 of crossing 100 under traffic
 ``counters``            30    Every lane counter of every kind, ``CNT_CLEAR``
-``counters_saturate``   31    ``MISM_CNT`` of every lane counting to 65535 and holding
+``counters_saturate``   31    Every lane counter preset 1 to 12 counts below 65535 and
+                              carried to 65535 by lane faults whose kind turns from
+                              crossing to crossing, then held there, with all 84 read
+                              back after each of two bursts of 24 crossings. Then 36
+                              trials in which the 28 counters of one kind are preset to
+                              65534 and count every crossing, one of them reads 65535,
+                              and ``CNT_CLEAR`` completes in phase 0 to 11, so that one
+                              trial of each kind meets an increment. That counter reads
+                              1 eleven clocks after the clear acts
 ``list_ties``           39    12 candidates in row groups 0, 3, 6 and 9, up to 84 in a
                               crossing, ties in calibrated ET in one group and across
                               groups, tied pairs at list places 12 and 13
@@ -318,6 +341,43 @@ Test                    Seed  Stimulus
                               tables, with a lone tower in every core column, latency target
 ``accuracy``            20    10,000 crossings for the ET accuracy target
 ======================= ===== ============================================================
+
+Long tests
+~~~~~~~~~~
+
+Counting a lane counter from zero to 65535 takes 65,536 crossings with a
+lane fault, about 787,000 clocks, far longer than any other test. CI runs
+``counters_saturate`` in its preset form instead, which reaches the cases
+that the specification gives for the counters (each counter of each kind
+carried to 65535 by a real increment and held there, and a clear in the
+clock of an increment) in 6,950 clocks. This keeps the length of ``make test``
+from depending on the speed of the machine. The full count needed about
+1,800 s in ``make test`` on a slow machine and passed its limit of 1,500 s
+there. On the machine where ``make test-long`` took 396 s for the full
+count in Verilator with the coverage counters, the test runner took 3 s
+for the preset form with the settings of ``make test``. The full
+count stays as a long test of ``dv/tests/tests_long.txt``, which
+``make test-long`` runs in both simulators outside CI. It shares the
+builds and the output folder of ``make test``, so after ``make test`` it
+reuses the Verilator build of ``tb_top``, and it writes its results to
+``build/test/results_long.tsv``.
+
+========================== ===== ============================================= ========================== ==================
+Test                       Seed  Stimulus                                      Last result                Measured by
+========================== ===== ============================================= ========================== ==================
+``counters_saturate_long`` 50    A crossing mismatch on every lane in each of  Passed in both simulators, ``make test-long``
+                                 65,600 crossings, so ``MISM_CNT`` of every    396 s in Verilator with
+                                 lane counts from zero to 65535 and holds,     the coverage counters and
+                                 then ``CNT_CLEAR``                            81 s in the four-state
+                                                                               simulator, one run at a
+                                                                               time at a load of 9 to 17
+                                                                               on 8 cores
+========================== ===== ============================================= ========================== ==================
+
+The preset form counts only the last 1 to 12 steps below 65535, so a fault
+that shows only on the way up from zero, for example in a carry into an
+upper bit, is caught in CI only as far as ``counters`` and ``lane_errors``
+count, and otherwise only by ``make test-long``.
 
 Missing HT
 ~~~~~~~~~~
@@ -1278,9 +1338,10 @@ The target merges the data that the ``tb_top`` runs of the last
 data is missing, or whose key no longer matches the sources, the build or
 its line of the test list, runs again first on the same build, so after a
 change of the RTL the target rebuilds ``tb_top`` and reruns every test. The
-slowest run is ``counters_saturate``, which is 787,572 clocks long and took
-840 s to 1,050 s in Verilator with the counters, depending on the load of
-the machine.
+slowest runs are ``full_occupancy`` and ``accuracy``, 10,000 crossings each,
+which took 58 s to 78 s and 55 s to 81 s in Verilator with the counters,
+in two rounds in which the test runner ran them one at a time with the
+settings of ``make test`` on a shared machine (load 7 to 13 on 8 cores).
 
 All outputs are placed in ``build/cov``:
 

@@ -173,7 +173,12 @@ test when you ask for both.
   builds of `tb_top` and `tb_merge` count lines and branches, and each of
   their runs leaves its coverage data in its run folder. The four-state
   runs of one testbench share the simulator's compile cache, which one of
-  the shortest runs fills first.
+  the shortest runs fills first. `counters_saturate` runs in a short form:
+  the testbench presets every lane counter a few counts below 65535 and
+  lane faults carry it to 65535, about 7,000 clocks in all. Counting from
+  zero takes about 787,000 clocks, which made the length of CI depend on the
+  speed of the machine, so that full count is `counters_saturate_long` in
+  `dv/tests/tests_long.txt`, and `make test-long` runs it outside CI.
 - `make elab` reads the instance and the merger in synthesis lint and
   refuses latches, combinational loops and undriven or multiply driven
   nets.
@@ -220,7 +225,8 @@ that measured 2,535 s for all six targets of the revision before (the
 best complete run so far). `make coverage` was not run to its end. The
 miss and its reason are in the known-issues list. Release 1.0 passed the
 same way in 1,130 s. The test runner stops a Verilator build after an hour
-and a run at the limit of its line in the test list.
+and a run at the limit of its line in the test list. These runs counted
+`counters_saturate` from zero, before it took its short form.
 
 `.ci/run` prints the processor time of each target beside its wall time,
 and the cores, memory and load of the machine. In the run above, the
