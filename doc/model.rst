@@ -52,6 +52,9 @@ Record                   Meaning
 ``LANE i trlm hh``       Lane i's trailer marker byte is hh instead of 5A
 ``LANE i off``           Lane i sends no frame in this slot
 ``TOW i t0 ... t39``     Lane i's 40 towers, rows 0 to 39, 3 hex digits each
+``PRESET p k i v``       The lane counter of kind k (``miss``, ``mism`` or
+                         ``crc``) of lane i holds v (0 to 65535) from phase p
+                         of the slot on, and counts on from there
 ``END n``                n clocks after the last slot, at least 80
 ======================== ======================================================
 
@@ -189,7 +192,10 @@ The model stops with an error instead of guessing in these cases:
 * an ``ORBIT_LEN`` write that completes within 3 clocks of a wrap or lock;
 * a ``SWAP_REQ`` that acts one or two clocks after a swapping marker;
 * a reset within two clocks of a swap, or a frame that runs past the end of
-  the file.
+  the file;
+* a ``PRESET`` within 3 clocks of a reset, of a ``CNT_CLEAR`` acting or of a
+  read of the same counter, or inside the update window (P+8 to P+50,
+  widened by the same 3 clocks) of a lane flag that the counter counts.
 
 Independent checks
 ------------------
@@ -260,7 +266,10 @@ Scenario                Content
 ``spy_play_stop``       ``STOP`` in a running playback
 ``spy_undefined``       Spy memory bytes that were never written
 ``counters``            Every lane counter of every kind, ``CNT_CLEAR``
-``counters_saturate``   ``MISM_CNT`` of every lane counting to 65535 and holding
+``counters_saturate``   Every lane counter preset 1 to 12 counts below 65535,
+                        carried to 65535 by lane faults and held there, then
+                        ``CNT_CLEAR`` acting in each phase while saturated
+                        counters of each kind count
 ``list_ties``           12 candidates in a row group, more than 12 in a crossing,
                         ties in one group and across groups, tied pairs at list
                         places 12 and 13
@@ -285,6 +294,9 @@ Scenario                Content
                         windows below, and right before and after ``SPY_CTRL`` and
                         ``SPY_PLAY`` writes
 ======================= ==========================================================
+
+``counters_saturate_long`` counts ``MISM_CNT`` of every lane from zero to
+65535 and on, in 65,600 crossings, and runs only under ``make test-long``.
 
 The ``review_*`` and ``register_read_edges`` event files are also kept in
 ``dv/tests/cases``.
