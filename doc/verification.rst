@@ -1343,6 +1343,18 @@ which took 58 s to 78 s and 55 s to 81 s in Verilator with the counters,
 in two rounds in which the test runner ran them one at a time with the
 settings of ``make test`` on a shared machine (load 7 to 13 on 8 cores).
 
+The coverage build of ``tb_top`` is single-threaded. A build with
+Verilator's ``--threads 2`` gave the same coverage data, point for point,
+in all 49 ``tb_top`` runs, and so did ``--threads 4`` in the 8 runs
+compared. Two pairs of builds side by side on 2 jobs each took 507 s and
+497 s single-threaded against 451 s and 447 s with two threads, but every
+threaded run was slower than its single-threaded pair (``accuracy`` 85 s
+and 103 s against 81 s and 63 s, ``full_occupancy`` 89 s and 78 s against
+78 s and 62 s) and keeps two cores busy where the test runner counts one
+job. The build and its longest run together came out 2% to 8% shorter
+with two threads, within the spread of the build times on the shared
+machine (load 2 to 16 on 8 cores), so the threads were not taken.
+
 All outputs are placed in ``build/cov``:
 
 ======================= ============================================================
