@@ -1794,6 +1794,46 @@ waived, beside ``m027``. ``dv/mutants/eqy/prove.py`` now copies every
 header of ``rtl/`` into both copies, because the merger's stubs need
 ``sfj_merge_defs.vh``, and ``m027`` ends as before with 3 bits unproven.
 
+The programmable window heights rewrote the row selection of
+``sfj_lbuf``, so the lines of ``m011`` and ``m012`` are gone and the rows
+left the table. ``scripts/mutants_draw.py`` gives each unit that the
+heights changed (``sfj_lbuf``, ``sfj_lmax``, ``sfj_pu`` and ``sfj_csr``) a
+further share of one control and one data fault, on top of its first
+share, and ``make mutants-draw`` drew ``m049`` to ``m058``: the two rows
+that replace ``m011`` and ``m012`` and the eight of that share, five in
+control logic and five in data. Each row was run on its own in the
+four-state simulator:
+
+======== ================================ ============================================ ==================
+Mutant   Line                             Behaviour that the fault changes             Outcome
+======== ================================ ============================================ ==================
+``m049`` ``sfj_lbuf.v`` group field       The window group is written only in slots    Killed by
+                                          without a group                              ``tall_random``
+``m050`` ``sfj_lbuf_select.v`` height     Every half height but the active one         Killed by
+                                          selects its rows                             ``tall_random``
+``m051`` ``sfj_lbuf_select.v`` bottom     The bottom row is c-H instead of c+H         Killed by
+                                                                                       ``tall_random``
+``m052`` ``sfj_lbuf_select.v`` pairs      Every row pair starts selected               Killed by
+                                                                                       ``tall_random``
+``m053`` ``sfj_pu.v`` height decode       Every taller half height but the active one  Killed by
+                                          picks its rows                               ``tall_random``
+``m054`` ``sfj_pu_row.v`` density         A carry of the density sum is ANDed instead  Killed by
+                                          of ORed                                      ``tall_random``
+``m055`` ``sfj_lmax.v`` group above       Rows above exist only for group 0            Killed by
+                                                                                       ``tall_eta_edge``
+``m056`` ``sfj_lmax_size.v`` pair base    Two neighbour compares share one bit         Killed by
+                                                                                       ``core_halo``
+``m057`` ``sfj_csr_cfg.v`` decode         Every word but SUM_THR[s] selects            Killed by
+                                          SUM_THR[s]                                   ``registers``
+``m058`` ``sfj_csr_spy.v`` play count     Playback never counts its crossings down     Killed by
+                                                                                       ``spy_roundtrip``
+======== ================================ ============================================ ==================
+
+``m056`` survived ``tall_eta_edge``, ``plateau`` and ``maxima_edges``, and
+``m058`` survived ``registers`` and ``spy_play_stop``, the tests that the
+draw or the first rerun named, so their rows name the tests that killed
+them.
+
 Merger
 ------
 
