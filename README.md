@@ -20,8 +20,9 @@ Release 1.0 is revision 1 in the low byte of the `ID` register and is
 commit 054fdc1. Revision 2 adds the missing-HT vector sum of each size
 and its two column tables. This RTL is revision 3, which adds a
 programmable window height per size. The figures below were measured on
-the RTL of revision 2, and those of release 1.0 are kept in their own
-section further down.
+this RTL. Units whose RTL did not change keep the layout figures of the
+revision that last changed them, and the figures of release 1.0 are kept
+in their own section further down.
 
 ```
  lanes[28] -> rx -> cond -> sat -> lbuf -> win -> lmax -> compact -> pu -> cal -> merge -> tx -> out[4]
@@ -84,15 +85,18 @@ the merger's register map for software is in
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Latency, nominal trailer to beat 0 | 39 clocks on every one of 10,006 frames, none lost | constant, at most 40 | `make test` (`full_occupancy`) |
-| Calibrated ET against double precision | 100% of 215,232 jets within 1 LSB, largest difference 0.524 LSB | 99.9% within 1 LSB, all within 2 LSB | `make accuracy` after `make test` |
-| Whole instance at 480 MHz, slow ASAP7 corner | worst slack +59.9 ps, no failing endpoint; 761,693 cells; two runs on the same RTL agree; the layout estimate of synthesis meets the clock with 10 ps to spare | no negative slack | `make synth` |
+| Latency, nominal trailer to beat 0 | 39 clocks on every one of 10,006 frames with square windows and of 10,006 frames with every size at a half height of 6, none lost | constant, at most 40 | `make test` (`full_occupancy`, `full_occupancy_tall`) |
+| Calibrated ET against double precision | square windows: 100% of 215,232 jets within 1 LSB, largest difference 0.524 LSB; every size at a half height of 6: 100% of 204,622 jets within 1 LSB, largest difference 0.534 LSB | 99.9% within 1 LSB, all within 2 LSB | `make accuracy` after `make test` |
+| Whole instance at 480 MHz, slow ASAP7 corner | missed: worst slack -166.5 ps on 9 endpoints, all in the additions of the missing-HT products; 818,215 cells; two runs on the same RTL agree; the layout estimate of synthesis meets the clock with 21 ps to spare (see the known-issues list) | no negative slack | `make synth` |
 | Synthesized netlist from X | `basic` passes, 18 frames and 3 responses match, every control output known on all 298 clocks after reset | one top-level test passes, control outputs known after reset | `make gatesim` after `make synth` |
-| Line and branch coverage of the RTL, cover points | 433 of 435 lines, 400 of 400 branches, 190 of 190 cover points (150 of them in the datapath checkers) | 90%, every cover point hit | `make coverage` |
+| Line and branch coverage of the RTL, cover points | 442 of 444 lines, 430 of 430 branches, 223 of 223 cover points (183 of them in the datapath checkers) | 90%, every cover point hit | `make coverage` |
 | Layout of every unit, slow and fast corner | all 14 units pass: every net routed, no router DRC or antenna violation, no negative setup or hold slack, routed netlist proved equal to its RTL (table below) | every net routed, no violation, no negative slack, equivalent | `make pnr PNR_UNITS=...` |
 
-The layout runs each took one unit on 2 threads of a shared machine
-(`sfj_csr` on 3). Slacks are in ps at the slow (WC) and fast (BC) corner.
+The layout runs each took one unit on 2 or 3 threads of a shared machine.
+Slacks are in ps at the slow (WC) and fast (BC) corner. `sfj_lbuf`,
+`sfj_lmax`, `sfj_pu` and `sfj_csr` were laid out from the RTL of this
+revision, and `sfj_win`, whose RTL did not change, again with the same
+figures.
 
 | Unit | Cells | Die (um) | Setup WC / BC | Hold WC / BC | Measured by |
 |---|---|---|---|---|---|
@@ -100,21 +104,21 @@ The layout runs each took one unit on 2 threads of a shared machine
 | `sfj_ttc` | 1,355 | 21.1 x 21.1 | +1,097.5 / +1,311.9 | +46.5 / +10.3 | `make pnr PNR_UNITS=sfj_ttc` |
 | `sfj_cond` | 23,833 | 66.7 x 66.7 | +919.9 / +1,237.6 | +25.1 / +15.9 | `make pnr PNR_UNITS=sfj_cond` |
 | `sfj_sat` | 78,772 | 136 x 136 | +535.0 / +1,069.1 | +38.6 / +8.1 | `make pnr PNR_UNITS=sfj_sat` |
-| `sfj_lbuf` | 119,172 | 170 x 170 | +865.3 / +1,222.7 | +34.7 / +8.4 | `make pnr PNR_UNITS=sfj_lbuf` |
+| `sfj_lbuf` | 237,366 | 200 x 200 | +877.7 / +1,203.6 | +32.3 / +6.6 | `make pnr PNR_UNITS=sfj_lbuf` |
 | `sfj_win` | 122,192 | 216 x 216 | +529.5 / +1,072.4 | +41.8 / +9.1 | `make pnr PNR_UNITS=sfj_win` |
-| `sfj_lmax` | 193,103 | 177 x 177 | +829.1 / +1,215.6 | +31.6 / +7.6 | `make pnr PNR_UNITS=sfj_lmax` |
+| `sfj_lmax` | 178,298 | 169 x 169 | +814.1 / +1,204.8 | +41.1 / +8.1 | `make pnr PNR_UNITS=sfj_lmax` |
 | `sfj_sort_compact` | 114,551 | 140 x 140 | +726.0 / +1,161.6 | +37.9 / +8.7 | `make pnr PNR_UNITS=sfj_sort_compact` |
-| `sfj_pu` | 81,954 | 128 x 128 | +620.2 / +1,158.2 | +42.4 / +7.8 | `make pnr PNR_UNITS=sfj_pu` |
+| `sfj_pu` | 82,167 | 130 x 130 | +594.7 / +1,157.9 | +41.0 / +8.1 | `make pnr PNR_UNITS=sfj_pu` |
 | `sfj_cal` | 144,541 | 180 x 180 | +712.3 / +1,163.7 | +40.1 / +8.7 | `make pnr PNR_UNITS=sfj_cal` |
 | `sfj_sort_merge` | 101,999 | 156 x 156 | +805.5 / +1,187.4 | +39.8 / +7.2 | `make pnr PNR_UNITS=sfj_sort_merge` |
 | `sfj_mht` | 56,103 | 116 x 116 | +839.3 / +1,208.1 | +42.3 / +10.3 | `make pnr PNR_UNITS=sfj_mht` |
 | `sfj_tx` | 25,458 | 75.4 x 75.4 | +731.7 / +1,265.0 | +26.9 / +12.7 | `make pnr PNR_UNITS=sfj_tx` |
-| `sfj_csr` (25 spy macros) | 79,156 | 187 x 187 | +668.0 / +891.8 | +47.1 / +10.5 | `make pnr PNR_UNITS=sfj_csr` |
+| `sfj_csr` (25 spy macros) | 82,339 | 187 x 187 | +380.2 / +683.5 | +53.5 / +8.0 | `make pnr PNR_UNITS=sfj_csr` |
 
-The largest unit, `sfj_lmax`, took 37 minutes from synthesis to the
-equivalence proof (27 minutes of layout flow, 2.6 GB at most). About a
-quarter of its cells, and up to 42% of those of `sfj_win`, are hold
-buffers on registered inputs. The figures of each run, with the tools
+The largest layout of this revision, `sfj_lbuf`, took 11 minutes from
+synthesis to the equivalence proof (8.9 minutes of layout flow, 2.95 GB at
+most). Up to 42% of the cells of `sfj_win` are hold buffers on registered
+inputs. The figures of each run, with the tools
 that made them, are in [tools/README.rst](tools/README.rst).
 
 Known issues, unmet targets and gaps in the checks are listed, one a line
@@ -203,10 +207,11 @@ test when you ask for both.
 - `make formal` runs the SymbiYosys proofs of `dv/formal/` and the
   deliberate test bugs that show each proof can fail. Every proved property
   is also a concurrent assertion in the bound checkers, so it runs in every
-  simulation. It holds 23 proofs and 11 test bugs, three proofs and two
+  simulation. It holds 24 proofs and 14 test bugs, three proofs and two
   test bugs of them for the merger's network.
-- `make accuracy` compares the jets of the `accuracy` test with a
-  double-precision model.
+- `make accuracy` compares the jets of the `accuracy` test (square
+  windows) and of the `accuracy_tall` test (every size at a half height of
+  6) with a double-precision model, each with its own figures.
 - `make synth` synthesizes and times the whole instance, and `make synth
   TOP=sfj_merge` the whole merger. `make gatesim`, after `make synth`, runs
   the `basic` test on the synthesized netlist with every flop starting
@@ -217,27 +222,23 @@ test when you ask for both.
   instance is far past 40,000 cells. The merger is laid out whole, from the
   same config and SDC, with `make pnr PNR_UNITS=sfj_merge`.
 
-In a fresh clone on 8 cores, with an empty `HOME`, `.ci/run` did not pass
-on the machine that measured this revision. `make lint` passed in 494 s,
-`make mutants` in 326 s (37 mutants killed, m027 and m043 waived and m048
-proved equivalent, each with its reason in the table), `make elab` in 24 s
-and `make formal` in 897 s (23 proofs and 11 deliberate test bugs), each in
-its lane beside the others. In `make test` the Verilator build of `tb_top`
-with coverage counters took 1,208 s, and 142 of the 143 runs passed, but
-`counters_saturate` in Verilator reached its limit of 1,500 s at 55% of its
-frames. That machine ran the test at about 2.3 ms a clock even when it ran
-alone, so the run needs about 1,800 s there, against 769 s on the machine
-that measured 2,535 s for all six targets of the revision before (the
-best complete run so far). `make coverage` was not run to its end. The
-miss and its reason are in the known-issues list. Release 1.0 passed the
-same way in 1,130 s. The test runner stops a Verilator build after an hour
-and a run at the limit of its line in the test list. These runs counted
-`counters_saturate` from zero, before it took its short form.
+In a fresh clone on 8 cores, with an empty `HOME`, `.ci/run` passed all
+six targets in 740 s on the machine that measured this revision, each lane
+beside the others: `make lint` in 257 s, `make test` in 737 s (160 runs),
+`make elab` in 9 s, `make mutants` in 178 s (45 mutants killed, m027 and
+m043 waived and m048 proved equivalent, each with its reason in the
+table), `make coverage` in 3 s after the test runs and `make formal` in
+388 s (24 proofs and 14 deliberate test bugs). In `make test` the Verilator
+build of `tb_top` with coverage counters took 481 s, and the longest run,
+`full_occupancy_tall` in Verilator, took 89 s of its limit of 900 s. No
+run took more than a tenth of its limit. The targets took 160 s (lint),
+3,735 s (test), 7 s (elab), 467 s (mutants), 3 s (coverage) and 1,191 s
+(formal) of processor time. The test runner stops a Verilator build after
+an hour and a run at the limit of its line in the test list. Release 1.0
+passed the same way in 1,130 s.
 
 `.ci/run` prints the processor time of each target beside its wall time,
-and the cores, memory and load of the machine. In the run above, the
-targets took 331 s (lint), 724 s (mutants), 15 s (elab), 2,513 s (formal)
-and 8,413 s (test) of processor time.
+and the cores, memory and load of the machine.
 
 Which tool runs each step, with versions and commands, is in
 [tools/README.rst](tools/README.rst). The project needs Python 3 with NumPy
