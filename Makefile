@@ -35,7 +35,7 @@ PYTHON ?= python3
 
 include tools/tools.mk
 
-.PHONY: help ci lint test test-long accuracy coverage formal mutants mutants-draw synth pnr clean
+.PHONY: help ci lint lint-format test test-long accuracy coverage formal mutants mutants-draw synth pnr clean
 
 help:
 	@echo "targets: lint test test-long elab mutants coverage formal synth gatesim pnr accuracy mutants-draw clean"
@@ -47,9 +47,25 @@ ci: lint test elab mutants coverage formal
 # Lint
 # Each shipped build is read by Verilator and by slang. A unit's top is the
 # module named like its file list, where there is one.
-lint: $(addprefix lint-,$(LINT_BUILDS))
+lint: $(addprefix lint-,$(LINT_BUILDS)) lint-format
 	@test -n "$(LINT_BUILDS)" || { echo "lint: no file list in rtl/"; exit 1; }
 	@echo "lint: $(words $(LINT_BUILDS)) builds clean: $(LINT_BUILDS)"
+
+# Formatting
+# Every RTL and checker file must be as Verible formats it with its default
+# settings, which the project keeps, so no flags file is needed.
+FORMAT_FILES := $(sort $(shell find rtl -name '*.v' -o -name '*.sv'))
+
+lint-format:
+	@test -n "$(FORMAT_FILES)" || { echo "lint: no RTL files to check the format of"; exit 1; }
+	@command -v verible-verilog-format > /dev/null || { echo "lint: verible-verilog-format is not on PATH"; exit 1; }
+	@status=0; \
+	for file in $(FORMAT_FILES); do \
+		verible-verilog-format --verify "$$file" > /dev/null 2>&1 \
+			|| { echo "lint: $$file is not formatted (verible-verilog-format --inplace $$file)"; status=1; }; \
+	done; \
+	test $$status -eq 0 && echo "lint: $(words $(FORMAT_FILES)) RTL and checker files formatted"; \
+	exit $$status
 
 lint-%: rtl/%.f $(VERILATOR_WAIVERS) $(SLANG_WAIVERS)
 	@mkdir -p $(BUILD)/lint

@@ -8,11 +8,11 @@ module sfj_cal_cov_size #(
 ) (
     input logic                                clk,
     input logic                                rst_n,
-    input logic [                `SFJ_TOK_W-1:0] s_tok,
-    input logic [   `SFJ_SLOTS*`SFJ_PS_W-1:0]    s_slot,
-    input logic [`SFJ_ET_EDGES*`SFJ_SUM_W-1:0]   edge_list,
-    input logic [                `SFJ_TOK_W-1:0] m_tok,
-    input logic [  `SFJ_SLOTS*`SFJ_JET_W-1:0]    m_jet
+    input logic [              `SFJ_TOK_W-1:0] s_tok,
+    input logic [    `SFJ_SLOTS*`SFJ_PS_W-1:0] s_slot,
+    input logic [`SFJ_ET_EDGES*`SFJ_SUM_W-1:0] edge_list,
+    input logic [              `SFJ_TOK_W-1:0] m_tok,
+    input logic [   `SFJ_SLOTS*`SFJ_JET_W-1:0] m_jet
 );
 
   if ((SIZE < 0) || (SIZE >= `SFJ_SIZES)) begin : g_size_check
@@ -29,7 +29,7 @@ module sfj_cal_cov_size #(
   localparam int LAG = `SFJ_LAT_CAL;
 
   // Select the bins of every valid slot from the active edges
-  logic [ET_BINS-1:0] et_bin_hit;
+  logic [ ET_BINS-1:0] et_bin_hit;
   logic [ETA_BINS-1:0] eta_bin_hit;
 
   // Keep the loops rolled, because unrolled they ran the Verilator build out of memory
@@ -37,7 +37,7 @@ module sfj_cal_cov_size #(
     logic [PS_W-1:0] slot;
     logic [`SFJ_ROW_W-1:0] row;
     int et_bin;
-    et_bin_hit = '0;
+    et_bin_hit  = '0;
     eta_bin_hit = '0;
     /*verilator unroll_disable*/
     for (int i = 0; i < SLOTS; i++) begin
@@ -155,7 +155,8 @@ module sfj_cal_cov (
 
   always_ff @(posedge clk) begin
     if (!rst_n) edge_reg <= '1;
-    else if (s_tok[`SFJ_TOK_VALID] && s_tok[`SFJ_TOK_FIRST] && s_tok[`SFJ_TOK_SWAP]) edge_reg <= s_cfg_edge;
+    else if (s_tok[`SFJ_TOK_VALID] && s_tok[`SFJ_TOK_FIRST] && s_tok[`SFJ_TOK_SWAP])
+      edge_reg <= s_cfg_edge;
   end
 
   sfj_cal_cov_size #(

@@ -154,7 +154,9 @@ module sfj_csr_chk #(
 
   a_register_read_word_held :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-                   s_apb_pready && !access_write && !access_spy_word |-> s_apb_prdata === $past(read_data));
+                   s_apb_pready && !access_write && !access_spy_word |-> s_apb_prdata === $past(
+      read_data
+  ));
 
   // Command pulses
   a_swap_req_pulse :
@@ -231,8 +233,9 @@ module sfj_csr_chk #(
   function automatic logic height_legal(input logic [`SFJ_SIZES*FIELD_W-1:0] word);
     height_legal = 1'b1;
     for (int size = 0; size < `SFJ_SIZES; size++) begin
-      if (int'(word[FIELD_W*size+:FIELD_W]) < `SFJ_HALF(size) ||
-          int'(word[FIELD_W*size+:FIELD_W]) > `SFJ_HEIGHT_MAX) begin
+      if (int'(word[FIELD_W*size+:FIELD_W]) <
+          `SFJ_HALF(size)
+          || int'(word[FIELD_W*size+:FIELD_W]) > `SFJ_HEIGHT_MAX) begin
         height_legal = 1'b0;
       end
     end
@@ -263,17 +266,23 @@ module sfj_csr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) height_legal(height_word));
 
   a_height_illegal_refused :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-                   height_write && !height_legal(height_after) |=> s_apb_pready && s_apb_pslverr);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) height_write && !height_legal(
+      height_after
+  ) |=> s_apb_pready && s_apb_pslverr);
 
   a_height_illegal_unchanged :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-                   height_write && !height_legal(height_after) |=> $stable(m_cfg_height) [* 2]);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) height_write && !height_legal(
+      height_after
+  ) |=> $stable(
+      m_cfg_height
+  ) [* 2]);
 
   a_height_busy_refused :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
                    height_write && s_swap_busy |=> s_apb_pready && s_apb_pslverr ##0
-                   $stable(m_cfg_height) [* 2]);
+                   $stable(
+      m_cfg_height
+  ) [* 2]);
 
   // Accepted writes leave the merged set, reads return the held one
   logic [`SFJ_SIZES*FIELD_W-1:0] height_expected;
@@ -283,13 +292,16 @@ module sfj_csr_chk #(
 
   a_height_written :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-                   height_write && !s_swap_busy && height_legal(height_after) |=>
-                   s_apb_pready && !s_apb_pslverr ##1 height_word == height_expected);
+                   height_write && !s_swap_busy && height_legal(
+      height_after
+  ) |=> s_apb_pready && !s_apb_pslverr ##1 height_word == height_expected);
 
   a_height_read :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
                    height_read |=> s_apb_pready && !s_apb_pslverr &&
-                   s_apb_prdata == {20'd0, $past(height_word)});
+                   s_apb_prdata == {20'd0, $past(
+      height_word
+  )});
 
   a_one_memory_user :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) $onehot0(

@@ -4,11 +4,11 @@
 module sfj_halo_cov_size #(
     parameter int SIZE = 0
 ) (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic [             `SFJ_TOK_W-1:0] cmp_tok,
-    input logic [`SFJ_SLOTS*`SFJ_CS_W-1:0]    cmp_slot,
-    input logic [`SFJ_ROWS*`SFJ_COLS-1:0]     sat_map
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic [          `SFJ_TOK_W-1:0] cmp_tok,
+    input logic [`SFJ_SLOTS*`SFJ_CS_W-1:0] cmp_slot,
+    input logic [ `SFJ_ROWS*`SFJ_COLS-1:0] sat_map
 );
 
   localparam int HALF = `SFJ_HALF(SIZE);
@@ -58,7 +58,7 @@ module sfj_halo_cov (
     input logic                                       clk,
     input logic                                       rst_n,
     input logic [                     `SFJ_TOK_W-1:0] cond_tok,
-    input logic [          `SFJ_GROUP_TOWERS-1:0]     cond_sat,
+    input logic [              `SFJ_GROUP_TOWERS-1:0] cond_sat,
     input logic [                     `SFJ_TOK_W-1:0] cmp_tok,
     input logic [`SFJ_SIZES*`SFJ_SLOTS*`SFJ_CS_W-1:0] cmp_slot
 );
@@ -81,7 +81,7 @@ module sfj_halo_cov (
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_index <= 1'b0;
-      read_index <= 1'b0;
+      read_index  <= 1'b0;
     end else begin
       write_index <= write_next;
       if (cmp_tok[`SFJ_TOK_VALID] && cmp_tok[`SFJ_TOK_FIRST]) read_index <= !read_index;

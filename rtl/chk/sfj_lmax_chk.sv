@@ -148,7 +148,9 @@ module sfj_lmax_chk (
       ) <= MAX_CAND);
 
       a_spaced :
-      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) !crowded(m_cand[s*CORE+:CORE]));
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) !crowded(
+          m_cand[s*CORE+:CORE]
+      ));
 
       a_spaced_across :
       assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) follows |-> !crowded_across(

@@ -4,15 +4,15 @@
 module sfj_lmax_cov_size #(
     parameter int SIZE = 0
 ) (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic [                   `SFJ_TOK_W-1:0] s_tok,
-    input logic [`SFJ_GROUP_WINDOWS*`SFJ_SUM_W-1:0] s_sum,
-    input logic [ `SFJ_GROUP_WINDOWS*`SFJ_ET_W-1:0] s_center_et,
-    input logic [           `SFJ_GROUP_WINDOWS-1:0] s_seed,
-    input logic [                   `SFJ_TOK_W-1:0] m_tok,
-    input logic [              `SFJ_GROUP_CORE-1:0] m_cand,
-    output logic                                    gated_across_hit
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic [                   `SFJ_TOK_W-1:0] s_tok,
+    input  logic [`SFJ_GROUP_WINDOWS*`SFJ_SUM_W-1:0] s_sum,
+    input  logic [ `SFJ_GROUP_WINDOWS*`SFJ_ET_W-1:0] s_center_et,
+    input  logic [           `SFJ_GROUP_WINDOWS-1:0] s_seed,
+    input  logic [                   `SFJ_TOK_W-1:0] m_tok,
+    input  logic [              `SFJ_GROUP_CORE-1:0] m_cand,
+    output logic                                     gated_across_hit
 );
 
   localparam int HALF = `SFJ_HALF(SIZE);
@@ -119,8 +119,10 @@ module sfj_lmax_cov_size #(
               later = (dr > 0) || ((dr == 0) && (dx > 0));
               same_group = (other_row >= 0) && (other_row < GROUP_ROWS);
               if (((dr != 0) || (dx != 0)) && (other_sector_row >= 0) && (other_sector_row < ROWS) &&
-                  span_seed(row + REACH, column)) begin
-                other_key = span_key(other_row + REACH, column + dx);
+                  span_seed(
+                      row + REACH, column
+                  )) begin
+                other_key  = span_key(other_row + REACH, column + dx);
                 other_seed = span_seed(other_row + REACH, column + dx);
                 if (later && other_seed && (other_key == key)) begin
                   if (same_group) first[row*CORE_COLS+x] = 1'b1;
@@ -152,10 +154,10 @@ module sfj_lmax_cov_size #(
 
   always_comb begin
     first_row = m_cand[0+:CORE_COLS];
-    last_row = m_cand[(GROUP_ROWS-1)*CORE_COLS+:CORE_COLS];
+    last_row  = m_cand[(GROUP_ROWS-1)*CORE_COLS+:CORE_COLS];
     for (int row = 0; row < GROUP_ROWS; row++) begin
       first_column[row] = m_cand[row*CORE_COLS];
-      last_column[row] = m_cand[row*CORE_COLS+CORE_COLS-1];
+      last_column[row]  = m_cand[row*CORE_COLS+CORE_COLS-1];
     end
     out_group_valid = m_tok[`SFJ_TOK_GVALID] && (int'(m_tok[`SFJ_TOK_GROUP]) < GROUPS);
   end
@@ -238,42 +240,42 @@ module sfj_lmax_cov (
   sfj_lmax_cov_size #(
       .SIZE(0)
   ) u_5x5 (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .s_tok      (s_tok),
-      .s_sum      (s_sum[0*SUMS+:SUMS]),
-      .s_center_et(s_center_et),
-      .s_seed     (s_seed[0*WINDOWS+:WINDOWS]),
-      .m_tok      (m_tok),
-      .m_cand     (m_cand[0*CORE+:CORE]),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_tok           (s_tok),
+      .s_sum           (s_sum[0*SUMS+:SUMS]),
+      .s_center_et     (s_center_et),
+      .s_seed          (s_seed[0*WINDOWS+:WINDOWS]),
+      .m_tok           (m_tok),
+      .m_cand          (m_cand[0*CORE+:CORE]),
       .gated_across_hit(gated_across_hit[0])
   );
 
   sfj_lmax_cov_size #(
       .SIZE(1)
   ) u_7x7 (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .s_tok      (s_tok),
-      .s_sum      (s_sum[1*SUMS+:SUMS]),
-      .s_center_et(s_center_et),
-      .s_seed     (s_seed[1*WINDOWS+:WINDOWS]),
-      .m_tok      (m_tok),
-      .m_cand     (m_cand[1*CORE+:CORE]),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_tok           (s_tok),
+      .s_sum           (s_sum[1*SUMS+:SUMS]),
+      .s_center_et     (s_center_et),
+      .s_seed          (s_seed[1*WINDOWS+:WINDOWS]),
+      .m_tok           (m_tok),
+      .m_cand          (m_cand[1*CORE+:CORE]),
       .gated_across_hit(gated_across_hit[1])
   );
 
   sfj_lmax_cov_size #(
       .SIZE(2)
   ) u_9x9 (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .s_tok      (s_tok),
-      .s_sum      (s_sum[2*SUMS+:SUMS]),
-      .s_center_et(s_center_et),
-      .s_seed     (s_seed[2*WINDOWS+:WINDOWS]),
-      .m_tok      (m_tok),
-      .m_cand     (m_cand[2*CORE+:CORE]),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_tok           (s_tok),
+      .s_sum           (s_sum[2*SUMS+:SUMS]),
+      .s_center_et     (s_center_et),
+      .s_seed          (s_seed[2*WINDOWS+:WINDOWS]),
+      .m_tok           (m_tok),
+      .m_cand          (m_cand[2*CORE+:CORE]),
       .gated_across_hit(gated_across_hit[2])
   );
 

@@ -68,8 +68,9 @@ module sfj_lmax_proof_chk (
   // consecutive clocks of one crossing and j is 0 to 9. Rows outside rows 0
   // to 39 do not exist, so group 0 has no rows above and group 9 none below.
   wire [3:0] group_now = tag_line[LATE][XNUM_W+:4];
-  wire decided = valid_line[LATE] && follows(tag_line[LATE], tag_line[EARLY]) &&
-      (group_now <= LAST_GROUP);
+  wire decided = valid_line[LATE] && follows(
+      tag_line[LATE], tag_line[EARLY]
+  ) && (group_now <= LAST_GROUP);
   wire has_above = group_now != 4'd0;
   wire has_below = group_now != LAST_GROUP;
   logic decided_last;
@@ -96,7 +97,7 @@ module sfj_lmax_proof_chk (
 
   // Check each size
   for (genvar s = 0; s < SIZES; s++) begin : g_size
-    wire [CORE-1:0] cand = m_cand[s*CORE+:CORE];
+    wire  [CORE-1:0] cand = m_cand[s*CORE+:CORE];
     logic [CORE-1:0] cand_last;
     logic [CORE-1:0] crowded;
     logic [TAIL-1:0] crowded_across;

@@ -2,33 +2,33 @@
 `include "sfj_merge_defs.vh"
 
 module sfj_merge_cov (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic [             `SFM_IN_W-1:0]    s_in_data,
-    input logic [            `SFM_PORTS-1:0]    s_in_valid,
-    input logic [            `SFM_PORTS-1:0]    s_in_first,
-    input logic                                 m_out_valid,
-    input logic                                 m_out_first,
-    input logic                                 s_apb_psel,
-    input logic                                 s_apb_penable,
-    input logic                                 s_apb_pwrite,
-    input logic [       `SFM_APB_ADDR_W-1:0]    s_apb_paddr,
-    input logic [                      31:0]    s_apb_pwdata,
-    input logic [                       3:0]    s_apb_pstrb,
-    input logic                                 s_apb_pready,
-    input logic [                      31:0]    s_apb_prdata,
-    input logic                                 s_apb_pslverr,
-    input logic [         `SFM_DELAYS_W-1:0]    cfg_delay,
-    input logic                                 rx_beat_valid,
-    input logic [       `SFM_BEAT_IDX_W-1:0]    rx_beat_index,
-    input logic [             `SFM_IN_W-1:0]    rx_beat_data,
-    input logic                                 rx_status_valid,
-    input logic [            `SFM_PORTS-1:0]    rx_status_present,
-    input logic [            `SFM_PORTS-1:0]    rx_status_excluded,
-    input logic [            `SFM_PORTS-1:0]    rx_status_bad,
-    input logic                                 sum_mht_valid,
-    input logic [`SFM_SIZES*`SFM_MHT_W-1:0]     sum_mht_x,
-    input logic [`SFM_SIZES*`SFM_MHT_W-1:0]     sum_mht_y
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic [            `SFM_IN_W-1:0] s_in_data,
+    input logic [           `SFM_PORTS-1:0] s_in_valid,
+    input logic [           `SFM_PORTS-1:0] s_in_first,
+    input logic                             m_out_valid,
+    input logic                             m_out_first,
+    input logic                             s_apb_psel,
+    input logic                             s_apb_penable,
+    input logic                             s_apb_pwrite,
+    input logic [      `SFM_APB_ADDR_W-1:0] s_apb_paddr,
+    input logic [                     31:0] s_apb_pwdata,
+    input logic [                      3:0] s_apb_pstrb,
+    input logic                             s_apb_pready,
+    input logic [                     31:0] s_apb_prdata,
+    input logic                             s_apb_pslverr,
+    input logic [        `SFM_DELAYS_W-1:0] cfg_delay,
+    input logic                             rx_beat_valid,
+    input logic [      `SFM_BEAT_IDX_W-1:0] rx_beat_index,
+    input logic [            `SFM_IN_W-1:0] rx_beat_data,
+    input logic                             rx_status_valid,
+    input logic [           `SFM_PORTS-1:0] rx_status_present,
+    input logic [           `SFM_PORTS-1:0] rx_status_excluded,
+    input logic [           `SFM_PORTS-1:0] rx_status_bad,
+    input logic                             sum_mht_valid,
+    input logic [`SFM_SIZES*`SFM_MHT_W-1:0] sum_mht_x,
+    input logic [`SFM_SIZES*`SFM_MHT_W-1:0] sum_mht_y
 );
 
   import sfj_merge_chk_pkg::*;
@@ -97,7 +97,7 @@ module sfj_merge_cov (
     int pairs;
     int singles;
     int triples;
-    pairs = 0;
+    pairs   = 0;
     singles = 0;
     triples = 0;
     for (int p = 0; p < PORTS; p++) begin
@@ -109,8 +109,8 @@ module sfj_merge_cov (
       if (agree[p] == 2) pairs++;
       if (agree[p] == 3) triples++;
     end
-    vote_3_1 = beat0 == 4'hF && triples == 3 && singles == 1;
-    vote_2_2 = beat0 == 4'hF && pairs == 4;
+    vote_3_1   = beat0 == 4'hF && triples == 3 && singles == 1;
+    vote_2_2   = beat0 == 4'hF && pairs == 4;
     vote_2_1_1 = beat0 == 4'hF && pairs == 2 && singles == 2;
   end
 
@@ -120,16 +120,19 @@ module sfj_merge_cov (
   end
 
   c_vote_3_1 :
-  cover property (@(posedge clk) disable iff (!rst_n)
-                  rx_status_valid && vote_slot[0] && $countones(rx_status_excluded) == 1);
+  cover property (@(posedge clk) disable iff (!rst_n) rx_status_valid && vote_slot[0] && $countones(
+      rx_status_excluded
+  ) == 1);
 
   c_vote_2_2 :
-  cover property (@(posedge clk) disable iff (!rst_n)
-                  rx_status_valid && vote_slot[1] && $countones(rx_status_excluded) == 2);
+  cover property (@(posedge clk) disable iff (!rst_n) rx_status_valid && vote_slot[1] && $countones(
+      rx_status_excluded
+  ) == 2);
 
   c_vote_2_1_1 :
-  cover property (@(posedge clk) disable iff (!rst_n)
-                  rx_status_valid && vote_slot[2] && $countones(rx_status_excluded) == 2);
+  cover property (@(posedge clk) disable iff (!rst_n) rx_status_valid && vote_slot[2] && $countones(
+      rx_status_excluded
+  ) == 2);
 
   // Valid of the present ports through the slot
   logic [PORTS-1:0] slot_valid;
@@ -319,8 +322,10 @@ module sfj_merge_cov (
     mht_top = 1'b0;
     mht_bottom = 1'b0;
     for (int s = 0; s < SIZES; s++) begin
-      if (sum_mht_x[s*MHT_W+:MHT_W] == MHT_TOP || sum_mht_y[s*MHT_W+:MHT_W] == MHT_TOP) mht_top = 1'b1;
-      if (sum_mht_x[s*MHT_W+:MHT_W] == MHT_BOTTOM || sum_mht_y[s*MHT_W+:MHT_W] == MHT_BOTTOM) mht_bottom = 1'b1;
+      if (sum_mht_x[s*MHT_W+:MHT_W] == MHT_TOP || sum_mht_y[s*MHT_W+:MHT_W] == MHT_TOP)
+        mht_top = 1'b1;
+      if (sum_mht_x[s*MHT_W+:MHT_W] == MHT_BOTTOM || sum_mht_y[s*MHT_W+:MHT_W] == MHT_BOTTOM)
+        mht_bottom = 1'b1;
     end
   end
 
@@ -339,7 +344,7 @@ module sfj_merge_cov (
   always_comb begin
     logic signed [`SFM_MHT_SUM_W-1:0] sum;
     tie_even_now = 1'b0;
-    tie_odd_now = 1'b0;
+    tie_odd_now  = 1'b0;
     for (int s = 0; s < SIZES; s++) begin
       sum = vector_sum(rx_beat_data, s);
       if (sum[`SFM_MHT_FRAC-1:0] == 10'd512) begin

@@ -2,20 +2,20 @@
 `include "sfj_defs.vh"
 
 module sfj_pu_chk (
-    input wire                                                   clk,
-    input wire                                                   rst_n,
-    input wire [                                 `SFJ_TOK_W-1:0] s_cond_tok,
-    input wire [                             `SFJ_HEIGHTS_W-1:0] s_cfg_height,
-    input wire [                                 `SFJ_TOK_W-1:0] s_tok,
-    input wire [            `SFJ_SIZES*`SFJ_SLOTS*`SFJ_CS_W-1:0] s_slot,
-    input wire [                                 `SFJ_TOK_W-1:0] pair_tok_reg,
-    input wire [                `SFJ_GROUP_ROWS*`SFJ_RHO_W-1:0] rho,
-    input wire [                             `SFJ_HEIGHTS_W-1:0] height_reg,
-    input wire [                                 `SFJ_TOK_W-1:0] old_tok_reg,
-    input wire [                             `SFJ_HEIGHTS_W-1:0] diff_height_reg,
-    input wire [                                 `SFJ_TOK_W-1:0] pile_tok_reg,
+    input wire                                                                  clk,
+    input wire                                                                  rst_n,
+    input wire [                                                `SFJ_TOK_W-1:0] s_cond_tok,
+    input wire [                                            `SFJ_HEIGHTS_W-1:0] s_cfg_height,
+    input wire [                                                `SFJ_TOK_W-1:0] s_tok,
+    input wire [                           `SFJ_SIZES*`SFJ_SLOTS*`SFJ_CS_W-1:0] s_slot,
+    input wire [                                                `SFJ_TOK_W-1:0] pair_tok_reg,
+    input wire [                                `SFJ_GROUP_ROWS*`SFJ_RHO_W-1:0] rho,
+    input wire [                                            `SFJ_HEIGHTS_W-1:0] height_reg,
+    input wire [                                                `SFJ_TOK_W-1:0] old_tok_reg,
+    input wire [                                            `SFJ_HEIGHTS_W-1:0] diff_height_reg,
+    input wire [                                                `SFJ_TOK_W-1:0] pile_tok_reg,
     input wire [4*`SFJ_SIZES*`SFJ_GROUP_ROWS*(`SFJ_ETSUB_W-`SFJ_PU_FRAC+1)-1:0] negated_ceil_reg,
-    input wire [      `SFJ_SIZES*`SFJ_GROUP_ROWS*`SFJ_PU_FRAC-1:0] remainder_reg
+    input wire [                   `SFJ_SIZES*`SFJ_GROUP_ROWS*`SFJ_PU_FRAC-1:0] remainder_reg
 );
 
   // Hold off checks in the last clock of a reset
@@ -91,27 +91,35 @@ module sfj_pu_chk (
   function automatic logic heights_legal(input logic [`SFJ_HEIGHTS_W-1:0] heights);
     heights_legal = 1'b1;
     for (int size = 0; size < NS; size++) begin
-      if ((int'(heights[size*HW+:HW]) < `SFJ_HALF(size)) ||
-          (int'(heights[size*HW+:HW]) > `SFJ_HEIGHT_MAX)) begin
+      if ((int'(heights[size*HW+:HW]) <
+          `SFJ_HALF(size)
+          ) || (int'(heights[size*HW+:HW]) > `SFJ_HEIGHT_MAX)) begin
         heights_legal = 1'b0;
       end
     end
   endfunction
 
   a_heights_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-    heights_legal(height_reg) && heights_legal(diff_height_reg));
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) heights_legal(
+      height_reg
+  ) && heights_legal(
+      diff_height_reg
+  ));
 
   a_cond_heights_steady :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-    s_cond_tok[`SFJ_TOK_VALID] && !s_cond_tok[`SFJ_TOK_FIRST] |=> $stable(height_reg));
+    s_cond_tok[`SFJ_TOK_VALID] && !s_cond_tok[`SFJ_TOK_FIRST] |=> $stable(
+      height_reg
+  ));
 
   // The upper halves of group 9 are differenced while slot 10 is in
   // old_tok_reg, so the copy must hold until the next first slot
   a_heights_steady :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     old_tok_reg[`SFJ_TOK_VALID] && !old_tok_reg[`SFJ_TOK_FIRST] |->
-      diff_height_reg == $past(diff_height_reg));
+      diff_height_reg == $past(
+      diff_height_reg
+  ));
 
   // Record the heights and densities of each crossing
   // Two banks, picked by the crossing number, because the next crossing
@@ -132,12 +140,12 @@ module sfj_pu_chk (
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       heights_active <= `SFJ_HEIGHTS_RESET;
-      heights_known <= '0;
+      heights_known  <= '0;
     end else begin
       heights_active <= heights_now;
       if (cond_first) begin
-        heights_bank[cond_bank] <= heights_now;
-        heights_xnum[cond_bank] <= s_cond_tok[`SFJ_TOK_XNUM];
+        heights_bank[cond_bank]  <= heights_now;
+        heights_xnum[cond_bank]  <= s_cond_tok[`SFJ_TOK_XNUM];
         heights_known[cond_bank] <= 1'b1;
       end
     end

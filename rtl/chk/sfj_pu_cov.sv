@@ -6,15 +6,15 @@
 module sfj_pu_cov_size #(
     parameter int SIZE = 0
 ) (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic [              `SFJ_TOK_W-1:0] m_tok,
-    input logic [`SFJ_SLOTS*`SFJ_PS_W-1:0]     m_slot,
-    input logic [ `SFJ_ROWS*`SFJ_RHO_W-1:0]    rho,
-    input logic [               `SFJ_ROWS-1:0] rho_known,
-    input logic [          `SFJ_HEIGHT_W-1:0] height,
-    input logic                              height_known,
-    output logic                             jet_out
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic [          `SFJ_TOK_W-1:0] m_tok,
+    input  logic [`SFJ_SLOTS*`SFJ_PS_W-1:0] m_slot,
+    input  logic [`SFJ_ROWS*`SFJ_RHO_W-1:0] rho,
+    input  logic [           `SFJ_ROWS-1:0] rho_known,
+    input  logic [       `SFJ_HEIGHT_W-1:0] height,
+    input  logic                            height_known,
+    output logic                            jet_out
 );
 
   if ((SIZE < 0) || (SIZE >= `SFJ_SIZES)) begin : g_size_check
@@ -125,7 +125,7 @@ module sfj_pu_cov (
 
   // Find the density of one row from its towers below the cap
   function automatic logic [RHO_W-1:0] density_of(input logic [COLS*ET_W-1:0] towers,
-                                                 input logic [ET_W-1:0] limit);
+                                                  input logic [ET_W-1:0] limit);
     int count;
     longint unsigned total;
     logic [ET_W-1:0] et;
@@ -241,52 +241,40 @@ module sfj_pu_cov (
   // The points sit here rather than in the size instances, because each
   // size has its own range of heights.
   c_height_5x5_2 :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    jet_out[0] && heights_out[0*HW+:HW] == 3'd2);
+  cover property (@(posedge clk) disable iff (!rst_n) jet_out[0] && heights_out[0*HW+:HW] == 3'd2);
 
   c_height_5x5_3 :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    jet_out[0] && heights_out[0*HW+:HW] == 3'd3);
+  cover property (@(posedge clk) disable iff (!rst_n) jet_out[0] && heights_out[0*HW+:HW] == 3'd3);
 
   c_height_5x5_4 :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    jet_out[0] && heights_out[0*HW+:HW] == 3'd4);
+  cover property (@(posedge clk) disable iff (!rst_n) jet_out[0] && heights_out[0*HW+:HW] == 3'd4);
 
   c_height_5x5_5 :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    jet_out[0] && heights_out[0*HW+:HW] == 3'd5);
+  cover property (@(posedge clk) disable iff (!rst_n) jet_out[0] && heights_out[0*HW+:HW] == 3'd5);
 
   c_height_5x5_6 :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    jet_out[0] && heights_out[0*HW+:HW] == 3'd6);
+  cover property (@(posedge clk) disable iff (!rst_n) jet_out[0] && heights_out[0*HW+:HW] == 3'd6);
 
   c_height_7x7_3 :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    jet_out[1] && heights_out[1*HW+:HW] == 3'd3);
+  cover property (@(posedge clk) disable iff (!rst_n) jet_out[1] && heights_out[1*HW+:HW] == 3'd3);
 
   c_height_7x7_4 :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    jet_out[1] && heights_out[1*HW+:HW] == 3'd4);
+  cover property (@(posedge clk) disable iff (!rst_n) jet_out[1] && heights_out[1*HW+:HW] == 3'd4);
 
   c_height_7x7_5 :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    jet_out[1] && heights_out[1*HW+:HW] == 3'd5);
+  cover property (@(posedge clk) disable iff (!rst_n) jet_out[1] && heights_out[1*HW+:HW] == 3'd5);
 
   c_height_7x7_6 :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    jet_out[1] && heights_out[1*HW+:HW] == 3'd6);
+  cover property (@(posedge clk) disable iff (!rst_n) jet_out[1] && heights_out[1*HW+:HW] == 3'd6);
 
   c_height_9x9_4 :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    jet_out[2] && heights_out[2*HW+:HW] == 3'd4);
+  cover property (@(posedge clk) disable iff (!rst_n) jet_out[2] && heights_out[2*HW+:HW] == 3'd4);
 
   c_height_9x9_5 :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    jet_out[2] && heights_out[2*HW+:HW] == 3'd5);
+  cover property (@(posedge clk) disable iff (!rst_n) jet_out[2] && heights_out[2*HW+:HW] == 3'd5);
 
   c_height_9x9_6 :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    jet_out[2] && heights_out[2*HW+:HW] == 3'd6);
+  cover property (@(posedge clk) disable iff (!rst_n) jet_out[2] && heights_out[2*HW+:HW] == 3'd6);
 
 endmodule
 

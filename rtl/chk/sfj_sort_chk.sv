@@ -178,7 +178,9 @@ module sfj_sort_merge_chk (
       a_list_held_at_even :
       assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
           m_tok[`SFJ_TOK_GVALID] && m_tok[`SFJ_TOK_GROUP] != 4'd0 && m_tok[`SFJ_TOK_GROUP] % 2 == 0 |->
-          m_list[s*LIST*JET_W+:LIST*JET_W] == $past(m_list[s*LIST*JET_W+:LIST*JET_W]));
+          m_list[s*LIST*JET_W+:LIST*JET_W] == $past(
+          m_list[s*LIST*JET_W+:LIST*JET_W]
+      ));
 
       a_list_sorted :
       assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_tok[`SFJ_TOK_GVALID] |-> jets_sorted(

@@ -8,7 +8,7 @@ module sfj_sort_compact_cov_size #(
 ) (
     input logic                       clk,
     input logic                       rst_n,
-    input logic [   `SFJ_TOK_W-1:0]   s_tok,
+    input logic [     `SFJ_TOK_W-1:0] s_tok,
     input logic [`SFJ_GROUP_CORE-1:0] s_cand
 );
 
@@ -19,12 +19,12 @@ module sfj_sort_compact_cov_size #(
   localparam int LIST = `SFJ_LIST;
   localparam int GROUPS = `SFJ_GROUPS;
 
-  int group_count;
-  int crossing_count;
+  int   group_count;
+  int   crossing_count;
   logic last_group;
 
   assign group_count = $countones(s_cand);
-  assign last_group = s_tok[`SFJ_TOK_GVALID] && (int'(s_tok[`SFJ_TOK_GROUP]) == GROUPS - 1);
+  assign last_group  = s_tok[`SFJ_TOK_GVALID] && (int'(s_tok[`SFJ_TOK_GROUP]) == GROUPS - 1);
 
   // Count the candidates of the earlier groups of the crossing
   always_ff @(posedge clk) begin
@@ -84,12 +84,12 @@ endmodule
 module sfj_sort_merge_cov_size #(
     parameter int SIZE = 0
 ) (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic [                `SFJ_TOK_W-1:0] s_tok,
-    input logic [`SFJ_SLOTS*`SFJ_JET_W-1:0]     s_jet,
-    input logic [                `SFJ_TOK_W-1:0] m_tok,
-    input logic [ `SFJ_LIST*`SFJ_JET_W-1:0]     m_list
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic [           `SFJ_TOK_W-1:0] s_tok,
+    input logic [`SFJ_SLOTS*`SFJ_JET_W-1:0] s_jet,
+    input logic [           `SFJ_TOK_W-1:0] m_tok,
+    input logic [ `SFJ_LIST*`SFJ_JET_W-1:0] m_list
 );
 
   if ((SIZE < 0) || (SIZE >= `SFJ_SIZES)) begin : g_size_check
@@ -127,7 +127,7 @@ module sfj_sort_merge_cov_size #(
     tie_in_group_column = 1'b0;
     /*verilator unroll_disable*/
     for (int i = 0; i < SLOTS; i++) begin
-      jet = s_jet[i*JET_W+:JET_W];
+      jet   = s_jet[i*JET_W+:JET_W];
       place = 0;
       /*verilator unroll_disable*/
       for (int j = 0; j < SLOTS; j++) begin
@@ -222,7 +222,8 @@ module sfj_sort_merge_cov_size #(
       /*verilator unroll_disable*/
       for (int j = 0; j < SLOTS; j++) begin
         other = group_before[j*JET_W+:JET_W];
-        if (entering_now[i] && entering_before[j] && pair_out && tied(jet, other)) tie_with_list = 1'b1;
+        if (entering_now[i] && entering_before[j] && pair_out && tied(jet, other))
+          tie_with_list = 1'b1;
       end
     end
   end
@@ -238,11 +239,11 @@ module sfj_sort_merge_cov_size #(
   logic tie_order_kept;
 
   always_comb begin
-    logic [JET_W-1:0] choice[CHOICES];
+    logic [  JET_W-1:0] choice  [CHOICES];
     logic [CHOICES-1:0] offered;
     logic [CHOICES-1:0] listed;
     for (int k = 0; k < LIST; k++) begin
-      choice[k] = list_before[k*JET_W+:JET_W];
+      choice[k]  = list_before[k*JET_W+:JET_W];
       offered[k] = choice[k][`SFJ_JET_VALID];
     end
     for (int k = 0; k < SLOTS; k++) begin
@@ -264,8 +265,11 @@ module sfj_sort_merge_cov_size #(
     for (int first = 0; first < CHOICES; first++) begin
       /*verilator unroll_disable*/
       for (int second = 0; second < CHOICES; second++) begin
-        if (offered[first] && offered[second] && (first != second) && tied(choice[first], choice[second]) &&
-            ahead(choice[first], choice[second]) && listed[second] && !listed[first]) begin
+        if (offered[first] && offered[second] && (first != second) && tied(
+                choice[first], choice[second]
+            ) && ahead(
+                choice[first], choice[second]
+            ) && listed[second] && !listed[first]) begin
           tie_order_kept = 1'b0;
         end
       end

@@ -4,17 +4,17 @@
 module sfj_tx_cov_size #(
     parameter int SIZE = 0
 ) (
-    input logic                                          clk,
-    input logic                                          rst_n,
-    input logic [                        `SFJ_TOK_W-1:0] s_cal_tok,
-    input logic [          `SFJ_SLOTS*`SFJ_JET_W-1:0]    s_cal_jet,
-    input logic [                        `SFJ_TOK_W-1:0] s_tok,
-    input logic [           `SFJ_LIST*`SFJ_JET_W-1:0]    s_list,
-    input logic                                          flags_match,
-    input logic [                        `SFJ_LANES-1:0] flags_error,
-    input logic [                        `SFJ_LANES-1:0] flags_crc,
-    input logic [                      `SFJ_JET_ET_W-1:0] sum_thr,
-    input logic [`SFJ_THRESHOLDS*`SFJ_JET_ET_W-1:0]      cnt_thr
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic [                   `SFJ_TOK_W-1:0] s_cal_tok,
+    input logic [        `SFJ_SLOTS*`SFJ_JET_W-1:0] s_cal_jet,
+    input logic [                   `SFJ_TOK_W-1:0] s_tok,
+    input logic [         `SFJ_LIST*`SFJ_JET_W-1:0] s_list,
+    input logic                                     flags_match,
+    input logic [                   `SFJ_LANES-1:0] flags_error,
+    input logic [                   `SFJ_LANES-1:0] flags_crc,
+    input logic [                `SFJ_JET_ET_W-1:0] sum_thr,
+    input logic [`SFJ_THRESHOLDS*`SFJ_JET_ET_W-1:0] cnt_thr
 );
 
   localparam int HALF = `SFJ_HALF(SIZE);
@@ -55,7 +55,8 @@ module sfj_tx_cov_size #(
       column = int'(jet[`SFJ_JET_COL]);
       in_reach = 0;
       /*verilator unroll_disable*/
-      for (int c = column - REACH; c <= column + REACH; c++) in_reach += int'(flagged(flags_error, c));
+      for (int c = column - REACH; c <= column + REACH; c++)
+      in_reach += int'(flagged(flags_error, c));
       if (jet[`SFJ_JET_VALID] && !jet[`SFJ_JET_BAD]) begin
         if (flagged(flags_crc, column - REACH) && (in_reach == 1)) reach_low = 1'b1;
         if (flagged(flags_crc, column + REACH) && (in_reach == 1)) reach_high = 1'b1;
@@ -96,8 +97,8 @@ module sfj_tx_cov_size #(
 
   always_comb begin
     logic [JET_W-1:0] jet;
-    sum_above_now = sum_above && !crossing_start;
-    sum_below_now = sum_below && !crossing_start;
+    sum_above_now   = sum_above && !crossing_start;
+    sum_below_now   = sum_below && !crossing_start;
     count_above_now = crossing_start ? '0 : count_above;
     count_below_now = crossing_start ? '0 : count_below;
     /*verilator unroll_disable*/
@@ -116,13 +117,13 @@ module sfj_tx_cov_size #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sum_above <= 1'b0;
-      sum_below <= 1'b0;
+      sum_above   <= 1'b0;
+      sum_below   <= 1'b0;
       count_above <= '0;
       count_below <= '0;
     end else if (group_valid) begin
-      sum_above <= sum_above_now;
-      sum_below <= sum_below_now;
+      sum_above   <= sum_above_now;
+      sum_below   <= sum_below_now;
       count_above <= count_above_now;
       count_below <= count_below_now;
     end
@@ -197,7 +198,7 @@ module sfj_tx_cov (
   logic [`SFJ_LANES-1:0] head_crc;
 
   assign head_error = queue_error[head];
-  assign head_crc = queue_crc[head];
+  assign head_crc   = queue_crc[head];
   assign list_final = s_tok[`SFJ_TOK_GVALID] && (int'(s_tok[`SFJ_TOK_GROUP]) == GROUPS - 1);
   assign list_match = list_final && (fill != 3'd0) && (queue_xnum[head] == s_tok[`SFJ_TOK_XNUM]);
 
@@ -223,7 +224,8 @@ module sfj_tx_cov (
 
   always_ff @(posedge clk) begin
     if (!rst_n) swap_crossing <= 1'b0;
-    else if (s_cal_tok[`SFJ_TOK_VALID] && s_cal_tok[`SFJ_TOK_FIRST]) swap_crossing <= s_cal_tok[`SFJ_TOK_SWAP];
+    else if (s_cal_tok[`SFJ_TOK_VALID] && s_cal_tok[`SFJ_TOK_FIRST])
+      swap_crossing <= s_cal_tok[`SFJ_TOK_SWAP];
   end
 
   assign cal_match = s_cal_tok[`SFJ_TOK_GVALID] && (int'(s_cal_tok[`SFJ_TOK_GROUP]) == GROUPS - 1) &&

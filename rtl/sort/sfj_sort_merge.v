@@ -26,19 +26,19 @@ module sfj_sort_merge (
   localparam integer FROM_EVEN = 1;
   localparam integer FROM_ODD = 2;
 
-  reg  [      LEVELS*TOK_W-1:0] tok_pipe_reg;
-  reg  [             TOK_W-1:0] merge_tok_reg;
-  reg  [             TOK_W-1:0] out_tok_reg;
-  (* keep *)reg  [            COPIES-1:0] restart_reg;
-  (* keep *)reg  [            COPIES-1:0] merge_reg;
+  reg [LEVELS*TOK_W-1:0] tok_pipe_reg;
+  reg [TOK_W-1:0] merge_tok_reg;
+  reg [TOK_W-1:0] out_tok_reg;
+  (* keep *) reg [COPIES-1:0] restart_reg;
+  (* keep *) reg [COPIES-1:0] merge_reg;
 
-  wire [  SIZES*LIST*JET_W-1:0] sorted_jet;
+  wire [SIZES*LIST*JET_W-1:0] sorted_jet;
   wire [SIZES*LIST*CHOICES-1:0] select;
 
-  wire [             TOK_W-1:0] compare_tok = tok_pipe_reg[(LEVELS-1)*TOK_W+:TOK_W];
-  wire [                   3:0] compare_group = compare_tok[`SFJ_TOK_GROUP];
-  wire                          compare_first = compare_tok[`SFJ_TOK_GVALID] & (compare_group == 4'd0);
-  wire                          compare_odd = compare_tok[`SFJ_TOK_GVALID] & compare_group[0];
+  wire [TOK_W-1:0] compare_tok = tok_pipe_reg[(LEVELS-1)*TOK_W+:TOK_W];
+  wire [3:0] compare_group = compare_tok[`SFJ_TOK_GROUP];
+  wire compare_first = compare_tok[`SFJ_TOK_GVALID] & (compare_group == 4'd0);
+  wire compare_odd = compare_tok[`SFJ_TOK_GVALID] & compare_group[0];
 
   // Carry the token beside the sorter levels
   // Groups are merged in pairs (2k, 2k+1). Group 2k leaves the sorter and
@@ -199,10 +199,10 @@ module sfj_sort_merge (
         localparam integer REACH = LIST - 1 - INDEX;
         wire [LIST-1:0] behind_first;
         wire [LIST-1:0] behind_second;
-        wire [REACH:0] first_count;
-        wire [REACH:0] second_count;
-        reg [REACH:0] first_count_reg;
-        reg [REACH:0] second_count_reg;
+        wire [ REACH:0] first_count;
+        wire [ REACH:0] second_count;
+        reg  [ REACH:0] first_count_reg;
+        reg  [ REACH:0] second_count_reg;
 
         for (part = 0; part < LIST; part = part + 1) begin : g_run
           if (FROM == FROM_LIST) begin : g_listed
