@@ -41,6 +41,8 @@ module sfj_pu (
   // when group j is differenced, and the clock the compactor used to leave
   // spare is taken by that look-ahead.
   localparam integer ROW_DEPTH = 6;
+  // Compactor depth that ROW_DEPTH lines up with
+  localparam integer COMPACT_DEPTH = ROW_DEPTH - 3;
   // Prefix window of one difference, rows 4j-7 to 4j+9 of group j
   localparam integer WINDOW_ROWS = 4 * ROWS + 1;
   localparam integer NEWEST_ROWS = 2;
@@ -115,6 +117,15 @@ module sfj_pu (
   reg  [               TW-1:0] tok_reg;
   reg  [     NS*NSLOT*PSW-1:0] slot_reg;
   wire [     NS*NSLOT*PSW-1:0] slot_next;
+
+  // Stop elaboration on a compactor depth that the density line does not match
+  // The densities have no hold line, so a deeper or shallower compactor would
+  // subtract the pileup of another group. The missing module names the cause.
+  generate
+    if (`SFJ_LAT_COMPACT != COMPACT_DEPTH) begin : g_compact_depth
+      sfj_pu_row_depth_needs_compact_depth_3 u_depth_mismatch ();
+    end
+  endgenerate
 
   // Register the cond tap and load the cap and heights with the swapping crossing
   // The first slot on the cond tap already holds group 0, and it reaches the
