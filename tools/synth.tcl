@@ -56,7 +56,9 @@ link_design $top
 read_sdc $sdc
 
 # Build
-synthesize -stages $outdir/stages
+# Build for speed, because the default goal trades spare time for area and
+# rebuilt the parallel-prefix adders of the whole instance as ripple chains
+synthesize -goal speed -stages $outdir/stages
 
 # Write results
 # The reports go to standard output, which the make rule keeps as the report
