@@ -30,9 +30,14 @@
 `define SFJ_HEIGHTS_RESET 9'o432
 
 // Lane frame
-`define SFJ_LANES 28
+// Lane i (0 to 27) carries the EM towers of sector column i and lane 28+i
+// the hadronic towers of the same column.
+`define SFJ_LANES 56
+`define SFJ_LAYER_LANES 28
+`define SFJ_HAD_LANE0 28
 `define SFJ_LANE_W 48
-`define SFJ_BEAT_W 1344
+`define SFJ_BEAT_W 2688
+`define SFJ_LAYER_BEAT_W 1344
 `define SFJ_BEATS 12
 `define SFJ_MAX_SKEW 6
 `define SFJ_MARKER_W 8
@@ -149,6 +154,59 @@
 `define SFJ_MHT_TABLE_W 192
 `define SFJ_MHT_COLSUM_W 18
 `define SFJ_MHT_W 33
+
+// Lane flags in beat 0 of both frames: EM lane i in bit i, hadronic lane i
+// in bit 32+i of lanes 1 to 3
+`define SFJ_FLAGS_HAD_BIT 32
+
+// Cluster path
+`define SFJ_CLU_SUM_W 14
+`define SFJ_CLU_CORE_W 12
+`define SFJ_CLU_ROI_W 13
+`define SFJ_CLU_RING_W 14
+`define SFJ_CLU_EC_W 11
+`define SFJ_CLU_TC_W 13
+`define SFJ_CLU_ET_W 13
+`define SFJ_CLU_LISTS 2
+`define SFJ_CLU_EG 0
+`define SFJ_CLU_TAU 1
+`define SFJ_CLU_BOUND 16
+`define SFJ_JET_BOUND 12
+`define SFJ_CLU_COUNT_W 8
+
+// Cluster thresholds, widths and reset values
+`define SFJ_EG_THR_W 11
+`define SFJ_EG_HAD_VETO_W 12
+`define SFJ_ISO_W 14
+`define SFJ_NOISE_EM_RESET 10'd0
+`define SFJ_NOISE_HAD_RESET 10'd0
+`define SFJ_ROI_THR_RESET 13'd10
+`define SFJ_EG_THR_RESET 11'd10
+`define SFJ_EG_HAD_VETO_RESET 12'hFFF
+`define SFJ_EG_EM_ISO_RESET 14'd0
+`define SFJ_EG_HAD_ISO_RESET 14'd0
+`define SFJ_TAU_THR_RESET 13'd10
+`define SFJ_TAU_EM_ISO_RESET 14'd0
+
+// Cluster record (clu_max, compactor, sort and clu_tx)
+`define SFJ_CR_VALID 0
+`define SFJ_CR_SAT 1
+`define SFJ_CR_BAD 2
+`define SFJ_CR_ISO 3
+`define SFJ_CR_COL 8:4
+`define SFJ_CR_ROW 14:9
+`define SFJ_CR_ET 27:15
+`define SFJ_CR_ET_LSB 15
+`define SFJ_CR_W 28
+
+// Output cluster word
+`define SFJ_OC_ET 12:0
+`define SFJ_OC_ETA 18:13
+`define SFJ_OC_PHI 23:19
+`define SFJ_OC_ISO 24
+`define SFJ_OC_SAT 25
+`define SFJ_OC_SUSPECT 26
+`define SFJ_OC_VALID 27
 
 // APB
 `define SFJ_APB_ADDR_W 16
