@@ -1,15 +1,18 @@
 Interface specification
 =======================
 
-sandflat-jf finds jets in a sector of 28 by 40 calorimeter trigger towers.
-For every bunch crossing it receives 28 lane frames, one per sector column,
-and sends one output frame a fixed 39 clocks after the crossing's nominal
-trailer. The frame holds the twelve leading jets at each of three window
-sizes (5, 7 and 9 towers wide, each of a programmable height), their
-pileup-subtracted and calibrated transverse energies, per-size sums,
-counts and missing-HT vectors, the lane error flags and a CRC. The block
-runs on one 480 MHz clock, twelve clocks per 25 ns crossing, and never
-applies back-pressure.
+sandflat-jf finds jets, electrons, photons and τ leptons in a sector of 28
+by 40 calorimeter trigger towers. For every bunch crossing it receives 56
+lane frames, the electromagnetic (EM) and the hadronic layer of each sector
+column, and sends two output frames a fixed 39 clocks after the crossing's
+nominal trailer. The jet frame holds the twelve leading jets at each of
+three window sizes (5, 7 and 9 towers wide, each of a programmable height),
+their pileup-subtracted and calibrated transverse energies, per-size sums,
+counts and missing-HT vectors, the lane error flags and a CRC. The cluster
+frame holds the twelve leading e/γ and τ candidates, found on the two
+layers apart, their counts, the lane error flags and a CRC. The block runs
+on one 480 MHz clock, twelve clocks per 25 ns crossing, and never applies
+back-pressure.
 
 This page is the reference for integrating and verifying the block. Every
 rule that decides a bit of the output frame or a register is given here.
@@ -27,13 +30,17 @@ Port                 Width  Dir   Description
 ==================== ====== ===== ===============================================
 ``clk``              1      in    480 MHz clock
 ``rst_n``            1      in    Synchronous reset, active low
-``s_lane_data``      1344   in    28 lane words of 48 bits; lane i at bits
+``s_lane_data``      2688   in    56 lane words of 48 bits; lane i at bits
                                   ``48*i+47 : 48*i``
 ``orbit_marker``     1      in    Orbit marker, high for one clock
 ``swap_enable``      1      in    Allows a requested configuration swap
 ``m_out_data``       256    out   Output beat; lane l at bits ``64*l+63 : 64*l``
 ``m_out_valid``      1      out   High for the 12 beats of every output frame
 ``m_out_first``      1      out   High on beat 0 of every output frame
+``m_clu_data``       256    out   Cluster frame beat; lane l at bits
+                                  ``64*l+63 : 64*l``
+``m_clu_valid``      1      out   High for the 12 beats of every cluster frame
+``m_clu_first``      1      out   High on beat 0 of every cluster frame
 ``s_apb_psel``       1      in    APB4 select
 ``s_apb_penable``    1      in    APB4 enable
 ``s_apb_pwrite``     1      in    APB4 write
@@ -73,7 +80,9 @@ Latency
 
 Beat 0 of crossing n's output frame is on the output pins in clock P+50,
 39 clocks after the nominal trailer, and beats 1 to 11 follow in the next
-clocks. The latency is the same for every crossing, whatever the data,
+clocks. The cluster frame of the crossing is sent in exactly the same
+clocks, so ``m_clu_valid`` equals ``m_out_valid`` and ``m_clu_first``
+equals ``m_out_first`` in every clock. The latency is the same for every crossing, whatever the data,
 lane errors, register accesses, swaps or window heights. Output frames of
 consecutive crossings are back to back. ``LATENCY`` reports the value
 measured by the block from the nominal trailer to beat 0.
@@ -114,8 +123,10 @@ Word   Content
 
 A tower is 12 bits: ET in bits 9:0 in steps of 0.5 GeV (``10'h3FF`` means
 saturated), the bad-channel bit in bit 10 and a spare in bit 11, which is
-ignored. Lane i carries sector column i. Columns 6 to 21 form the core,
-and columns 0 to 5 and 22 to 27 the halo.
+ignored. Lane i (0 to 27) carries the EM layer of sector column i, and lane
+28+i its hadronic layer. Columns 6 to 21 form the core, and columns 0 to 5
+and 22 to 27 the halo. Every lane is received, checked, zeroed and counted
+on its own, so a column can lose one layer and keep the other.
 
 The CRC is the CRC-32 of zlib (reflected Ethernet polynomial ``0xEDB88320``,
 initial value and final inversion ``0xFFFFFFFF``) over words 0 to 10, 66
@@ -161,14 +172,31 @@ Processing
 Conditioning
 ~~~~~~~~~~~~
 
-Each tower is conditioned first.
+Each tower position has an EM and a hadronic layer, with raw ET e and h.
+The jet path works on one tower per position, made from both layers.
 
-* A tower whose mask bit is set becomes ET 0 with its flags clear.
-* An unmasked tower with ET below ``NOISE_THR`` becomes ET 0.
-* An unmasked tower with raw ET ``10'h3FF`` is saturated. Its ET stays 1023.
-* An unmasked tower with the bad-channel bit set is bad. Its ET is used.
+* A position whose mask bit is set becomes ET 0 with its flags clear, in
+  the jet tower and in both layers.
+* The jet tower's sum is e + h. An unmasked jet tower whose sum is below
+  ``NOISE_THR`` becomes ET 0. Otherwise its ET is the sum, limited to 1023.
+* An unmasked jet tower is saturated when e or h is ``10'h3FF`` or the sum
+  is 1023 or more. Its ET stays as above.
+* An unmasked jet tower is bad when either layer has the bad-channel bit
+  set. Its ET is used.
 
-Later stages use only conditioned ET and these two flags.
+Every threshold is at most 1023, so comparing a threshold with the sum
+gives the same result as comparing it with the limited ET. With the
+hadronic layer at zero, the jet tower is the EM tower conditioned as in
+revision 3.
+
+The cluster path works on each layer apart.
+
+* An unmasked EM tower with e below ``NOISE_EM`` becomes ET 0, and an
+  unmasked hadronic tower with h below ``NOISE_HAD`` becomes ET 0.
+* A layer's tower is saturated when its raw ET is ``10'h3FF`` and bad when
+  its bad-channel bit is set, whether or not the noise cut zeroed its ET.
+
+Later stages use only conditioned ET and these flags.
 
 Windows
 ~~~~~~~
@@ -270,8 +298,9 @@ Suspect jets
 ~~~~~~~~~~~~
 
 A jet of size s at column x is suspect when its window holds a bad tower,
-or when any column from x-h-2 to x+h+2 was zeroed (missing header or
-crossing mismatch) or flagged bad CRC in this crossing. The column range is
+or when the EM or the hadronic lane of any column from x-h-2 to x+h+2 was
+zeroed (missing header or crossing mismatch) or flagged bad CRC in this
+crossing. The column range is
 the reach of the local-maximum decision, which compares windows up to two
 columns beyond the jet's own.
 
@@ -326,14 +355,68 @@ of zero MHTx and MHTy are zero.
 Each instance covers only its own 16 core columns, so the missing HT of a
 detector is the sum of the vectors of its instances.
 
+Clusters
+~~~~~~~~
+
+e/γ and τ candidates are found on the conditioned EM and hadronic layers
+apart from the jet path. They are neither pileup-subtracted nor
+calibrated, and their ET is in steps of 0.5 GeV.
+
+A cluster position is an anchor (r, x), the lower-row, lower-column tower
+of a 2 by 2 core: rows r and r+1, columns x and x+1. Its window is the 4 by
+4 block of rows r-1 to r+2 and columns x-1 to x+2. Towers of rows outside 0
+to 39 read as zero. The block decides anchors of rows 0 to 39 and core
+columns 6 to 21. Anchors of columns 5 and 22 are not decided, but they
+exist as neighbours, because the halo holds their towers.
+
+=============== ========================================================= =====
+Quantity        Definition                                                Bits
+=============== ========================================================= =====
+E2, H2          Conditioned EM and hadronic ET of the core                12
+R               E2 + H2                                                   13
+Ei, Hi          EM and hadronic ET of the window minus that of the core   14
+Ec              Largest of the four EM sums of two core towers: each row
+                (r, x)+(r, x+1) and (r+1, x)+(r+1, x+1), and each column
+                (r, x)+(r+1, x) and (r, x+1)+(r+1, x+1)                   11
+Tc              Ec + H2                                                   13
+=============== ========================================================= =====
+
+The neighbours of an anchor are the anchors of rows r-1 to r+1 and columns
+x-1 to x+1 other than itself. Neighbours outside rows 0 to 39 do not exist.
+An anchor is an RoI when R is at least ``ROI_THR``, R is strictly greater
+than the R of every earlier neighbour (a lower row, or the same row and a
+lower column) and at least equal to that of every later neighbour. A lone
+tower gives the four anchors whose cores hold it the same R, and only the
+earliest of them is an RoI. Two RoIs are therefore never neighbours, and a
+group of 4 anchor rows by 16 core columns holds at most 16 RoIs.
+
+An RoI is an e/γ candidate when Ec is at least ``EG_THR`` and H2 is at most
+``EG_HAD_VETO``. It is isolated when Ei is at most ``EG_EM_ISO`` and Hi is
+at most ``EG_HAD_ISO``. Its ET is Ec. An RoI is a τ candidate when Tc is at
+least ``TAU_THR``, and isolated when Ei is at most ``TAU_EM_ISO``. Its ET
+is Tc. An RoI can be both.
+
+An e/γ candidate is saturated when an EM tower of its core is saturated,
+and a τ candidate when a tower of its core is saturated in either layer. A
+candidate is suspect when either layer has a bad tower in its window, or
+when the EM or the hadronic lane of any column from x-1 to x+2 was zeroed
+or flagged bad CRC in this crossing.
+
+For each list (e/γ and τ) the cluster frame carries the 12 candidates of
+the crossing with the highest ET, best first. Equal ET goes to the lower
+row, then the lower column. It also carries four counts over every
+candidate of the crossing, not only the 12 listed: e/γ, isolated e/γ, τ and
+isolated τ. A crossing has at most 160 candidates in each list, so 8 bits
+hold every count.
+
 Several instances
 ~~~~~~~~~~~~~~~~~
 
 Adjacent instances share halo columns through duplicated links. When both
-receive identical data on the shared columns and use the same
-configuration, a jet centred in a core column is reported by exactly one
-instance, because every decision about a core position reads only columns
-within 6 of it. The ET may differ, because each instance takes the row
+receive identical data on the shared columns of both layers and use the
+same configuration, a jet centred in a core column and a cluster anchored
+in a core column are each reported by exactly one instance, because every
+decision about a core position reads only columns within 6 of it. The ET may differ, because each instance takes the row
 density over its own 28 columns. When one instance zeroes or sees a bad CRC
 on a shared column, every jet whose reach touches that column is flagged
 suspect. To keep the configuration identical, drive ``swap_enable`` of all
@@ -348,9 +431,10 @@ Every frame is 12 beats of four 64-bit lanes. Unused bits are zero.
 Beat   Lane   Bits       Content
 ====== ====== ========== ========================================================
 0      0      11:0       Crossing number
-0      1      27:0       Missing-header flags, bit i for lane i
-0      2      27:0       Crossing-mismatch flags
-0      3      27:0       Bad-CRC flags
+0      1      59:0       Missing-header flags, bit i for EM lane i and bit
+                         32+i for hadronic lane 28+i (i = 0 to 27)
+0      2      59:0       Crossing-mismatch flags, placed the same way
+0      3      59:0       Bad-CRC flags, placed the same way
 1      s      20:0       ET sum of size s (s = 0, 1, 2)
 1      s      39:32      Count at ``CNT_THR[s][0]``
 1      s      47:40      Count at ``CNT_THR[s][1]``
@@ -390,11 +474,54 @@ lane.
 
 ``m_out_valid`` is low, and ``m_out_data`` zero, whenever no frame is sent.
 
+Cluster frame
+-------------
+
+The cluster frame has the jet frame's 12 beats of four 64-bit lanes, its
+clocks and its CRC rule. Unused bits are zero.
+
+====== ====== ========== ========================================================
+Beat   Lane   Bits       Content
+====== ====== ========== ========================================================
+0      all    all        As beat 0 of the jet frame (crossing number, flags)
+1      0      7:0        Count of e/γ candidates
+1      0      15:8       Count of isolated e/γ candidates
+1      0      23:16      Count of τ candidates
+1      0      31:24      Count of isolated τ candidates
+2-3    all    all        e/γ list
+4-5    all    all        τ list
+6-10   all    all        Zero
+11     0      31:0       CRC-32
+====== ====== ========== ========================================================
+
+Entry i (0 to 11, best first) of list l (0 for e/γ, 1 for τ) is the 32-bit
+cluster word in beat 2 + 2l + floor(i/8), lane floor((i mod 8)/2), bits
+31:0 for even i and 63:32 for odd i. Lanes 2 and 3 of beats 3 and 5 are
+zero.
+
+====== ====================================================
+Bits   Cluster word field
+====== ====================================================
+12:0   ET, 0.5 GeV steps (Ec for e/γ, Tc for τ)
+18:13  η, the anchor row 0 to 39
+23:19  φ, the anchor column 6 to 21
+24     Isolated
+25     Saturated
+26     Suspect
+27     Valid
+31:28  Zero
+====== ====================================================
+
+An empty entry is all zero. The CRC is zlib's CRC-32 over the 352 bytes of
+beats 0 to 10, in the order of the jet frame. ``m_clu_valid`` is low, and
+``m_clu_data`` zero, whenever no frame is sent.
+
 Configuration swap
 ------------------
 
-The thresholds, the mask, the ET edges, the coefficients, the
-missing-HT tables and the window heights are double-buffered. APB reads
+The thresholds, including the noise and cluster thresholds of the layers,
+the mask, the ET edges, the coefficients, the missing-HT tables and the
+window heights are double-buffered. APB reads
 and writes the shadow copy, and the datapath uses an active copy. Setting ``CTRL.SWAP_REQ`` makes a swap pending. The swap
 happens at the first orbit marker that is in phase 0 of crossing 0 (or
 locks the block) while ``swap_enable`` is high in the same clock. That
@@ -462,7 +589,7 @@ Control and status
 =========== ================= ====== ============ ===========================================
 Offset      Name              Access Reset        Fields
 =========== ================= ====== ============ ===========================================
-``0x0000``  ``ID``            RO     0x53464A03   31:8 ``SFJ`` in ASCII, 7:0 revision
+``0x0000``  ``ID``            RO     0x53464A04   31:8 ``SFJ`` in ASCII, 7:0 revision
 ``0x0004``  ``CTRL``          WO     0            0 SWAP_REQ, 1 RESYNC, 2 LAT_CLEAR,
                                                   3 CNT_CLEAR; write 1 to act, reads 0
 ``0x0008``  ``STATUS``        RO     0            0 LOCKED, 1 RESYNCING, 2 SWAP_PENDING,
@@ -480,7 +607,10 @@ the register map and output frame in bits 7:0. Revision 1 is release 1.0.
 Revision 2 adds the missing-HT tables and beats 8 and 9 of the output
 frame. Revision 3 adds ``WIN_HEIGHT``, the half height of the windows of
 each size. Its reset value gives square windows, so the frames are those
-of revision 2 until it is changed.
+of revision 2 until it is changed. Revision 4 takes 56 lanes in two layers,
+adds the cluster path, its nine shadow registers and the cluster frame,
+carries the flags of both layers in beat 0, and moves the lane counters,
+the spy registers and the input spy memory to the offsets below.
 
 A register read returns the value of the clock of its setup phase. This
 holds for status, counters and ``LATENCY`` alike: the word is sampled in
@@ -525,6 +655,15 @@ Offset              Name              Access Reset   Fields
 ``0x0064``          ``WIN_HEIGHT``    RW     0x432   3:0 H of size 0 (2 to 6), 7:4 H of size 1
                                                      (3 to 6), 11:8 H of size 2 (4 to 6)
 ``0x0070 + 16s+4k`` ``CNT_THR[s][k]`` RW     0       13:0, k = 0 to 3
+``0x00A0``          ``NOISE_EM``      RW     0       9:0
+``0x00A4``          ``NOISE_HAD``     RW     0       9:0
+``0x00A8``          ``ROI_THR``       RW     10      12:0
+``0x00AC``          ``EG_THR``        RW     10      10:0
+``0x00B0``          ``EG_HAD_VETO``   RW     0xFFF   11:0
+``0x00B4``          ``EG_EM_ISO``     RW     0       13:0
+``0x00B8``          ``EG_HAD_ISO``    RW     0       13:0
+``0x00BC``          ``TAU_THR``       RW     10      12:0
+``0x00C0``          ``TAU_EM_ISO``    RW     0       13:0
 ``0x0100 + 32s+4e`` ``ET_EDGE[s][e]`` RW     0x1FFFF 16:0, e = 0 to 6
 ``0x0200 + 4w``     ``MASK[w]``       RW     0       w = 0 to 34; bit b masks tower
                                                      32w+b = 28*row + column
@@ -533,7 +672,10 @@ Offset              Name              Access Reset   Fields
 ``0x0400 + 4i``     ``COEF[i]``       RW     0x400   11:0, i = 80s + 8*(η bin) + (ET bin)
 =================== ================= ====== ======= ===========================================
 
-Offsets ``0x0100 + 32s + 28`` are not in the map. A missing-HT table
+The nine registers from ``0x00A0`` set the layer noise cuts and the cluster
+thresholds of `Clusters`_. Their unused bits read zero and are ignored on
+write. After reset no e/γ candidate is vetoed and only a candidate with an
+empty ring is isolated. Offsets ``0x0100 + 32s + 28`` are not in the map. A missing-HT table
 entry reads back its 12 bits in bits 11:0 with bits 31:12 zero, and bits
 31:12 of a write are ignored.
 
@@ -555,9 +697,10 @@ Counters
 ================== ================ ====== ======= ==============================
 Offset             Name             Access Reset   Fields
 ================== ================ ====== ======= ==============================
-``0x0800 + 4i``    ``MISS_CNT[i]``  RO     0       15:0, missing headers of lane i
-``0x0880 + 4i``    ``MISM_CNT[i]``  RO     0       15:0, crossing mismatches
-``0x0900 + 4i``    ``CRC_CNT[i]``   RO     0       15:0, bad CRCs
+``0x0800 + 4i``    ``MISS_CNT[i]``  RO     0       15:0, missing headers of lane i,
+                                                   i = 0 to 55
+``0x0900 + 4i``    ``MISM_CNT[i]``  RO     0       15:0, crossing mismatches
+``0x0A00 + 4i``    ``CRC_CNT[i]``   RO     0       15:0, bad CRCs
 ================== ================ ====== ======= ==============================
 
 Counters are 16 bits and stop at 65535. When an event and ``CNT_CLEAR``
@@ -569,27 +712,28 @@ Spy
 ================== ================ ====== ======= ==============================================
 Offset             Name             Access Reset   Fields
 ================== ================ ====== ======= ==============================================
-``0x0A00``         ``SPY_CTRL``     RW     0       0 TRIG_XNUM_EN, 1 TRIG_ERR_EN,
+``0x0C00``         ``SPY_CTRL``     RW     0       0 TRIG_XNUM_EN, 1 TRIG_ERR_EN,
                                                    6:4 count minus one, 27:16 trigger crossing
-``0x0A04``         ``SPY_CMD``      WO     0       0 ARM, 1 STOP, 2 PLAY; reads 0
-``0x0A08``         ``SPY_STATUS``   RO     0       1:0 state (0 idle, 1 armed, 2 triggered,
+``0x0C04``         ``SPY_CMD``      WO     0       0 ARM, 1 STOP, 2 PLAY; reads 0
+``0x0C08``         ``SPY_STATUS``   RO     0       1:0 state (0 idle, 1 armed, 2 triggered,
                                                    3 frozen), 2 PLAYING, 6:4 trigger slot,
                                                    11:8 valid slots, 27:16 trigger crossing
-``0x0A0C``         ``SPY_PLAY``     RW     0       2:0 first slot, 6:4 count minus one,
+``0x0C0C``         ``SPY_PLAY``     RW     0       2:0 first slot, 6:4 count minus one,
                                                    27:16 start crossing
-``0x0A10 + 4i``    ``SPY_TAG[i]``   RO     0       11:0 crossing of slot i, 16 input valid,
+``0x0C10 + 4i``    ``SPY_TAG[i]``   RO     0       11:0 crossing of slot i, 16 input valid,
                                                    17 output valid
-``0x8000 + ...``   input spy        RW     n/a     row 12i+k at ``0x8000 + 256*(12i+k)``,
-                                                   words 0 to 41
-``0xE000 + ...``   output spy       RW     n/a     row 12i+k at ``0xE000 + 32*(12i+k)``,
-                                                   words 0 to 7
+``0x2000 + ...``   input spy        RW     n/a     row 12i+k at ``0x2000 + 512*(12i+k)``,
+                                                   words 0 to 83
+``0xE000 + ...``   output spy       RW     n/a     row 12i+k at ``0xE000 + 64*(12i+k)``,
+                                                   words 0 to 15
 ================== ================ ====== ======= ==============================================
 
 The spy ring has 8 slots. Input row 12i+k of slot i holds aligned beat k of
 the recorded crossing (header in row 0, trailer in row 11), and word w of a
-row holds bits ``32w+31 : 32w`` of the 1,344-bit aligned beat. Output row
-12i+k holds beat k of that crossing's output frame, word w bits
-``32w+31 : 32w`` of ``m_out_data``. The input rows of a lane that entered
+row holds bits ``32w+31 : 32w`` of the 2,688-bit aligned beat of all 56
+lanes. Output row 12i+k holds beat k of both output frames of that
+crossing: word w (0 to 7) bits ``32w+31 : 32w`` of ``m_out_data`` and word
+8+w bits ``32w+31 : 32w`` of ``m_clu_data``. The input rows of a lane that entered
 no frame for the crossing hold zero.
 
 ``ARM`` and ``PLAY`` are accepted in idle or frozen, and ``STOP`` while
@@ -600,14 +744,14 @@ its slot, so a ``STOP`` whose write completes in P+5 or earlier keeps that
 crossing from being replayed, and a later one lets it finish. ``ARM`` also clears the trigger slot and crossing in
 ``SPY_STATUS``. A ``SPY_CMD`` write with more than one bit set, or with
 a command that the state does not accept, ends with PSLVERR and has no
-effect, and a write of zero does nothing. Words 42 to 63 of an input row
+effect, and a write of zero does nothing. Words 84 to 127 of an input row
 are not in the map.
 
 ``ARM`` clears every valid bit and starts recording:
 each issued crossing goes to the next slot in turn, starting at slot 0,
 tagged with its crossing number, and its output frame goes to the same
 slot. A trigger is the first recorded crossing whose number equals the
-trigger crossing (with TRIG_XNUM_EN) or that has any lane flag (with
+trigger crossing (with TRIG_XNUM_EN) or that has any flag of its 56 lanes (with
 TRIG_ERR_EN). The spy then counts that crossing and the next ones, up to
 count crossings in all, stops writing input after the last of them, keeps
 writing output until the last of their frames has landed, and freezes.
@@ -618,7 +762,7 @@ recorded.
 
 ``PLAY`` (from idle or frozen) waits for the issued crossing whose number
 equals the start crossing and then, for count crossings, drives input rows
-0 to 11 of slots first, first+1 and so on (modulo 8) in place of all 28
+0 to 11 of slots first, first+1 and so on (modulo 8) in place of all 56
 lanes, as if every lane had skew 0. Replayed frames go through the normal
 header, crossing and CRC checks. Nothing is recorded during playback.
 
@@ -629,10 +773,10 @@ Reset is synchronous and every output leaves from a register.
 ``s_apb_pready`` is low in every clock in which ``rst_n`` is low. Let r be
 the first clock in which ``rst_n`` is low. In clock r the other outputs
 still show what the block computed before it. From clock r+1 until
-``rst_n`` is high again, ``m_out_valid`` and ``m_out_first`` are low and
-``m_out_data`` is zero, and while ``rst_n`` is low the block ignores lane
+``rst_n`` is high again, ``m_out_valid``, ``m_out_first``, ``m_clu_valid``
+and ``m_clu_first`` are low and ``m_out_data`` and ``m_clu_data`` are zero, and while ``rst_n`` is low the block ignores lane
 words and orbit markers. A frame whose beat j is on the pins in clock r is
-cut after that beat: beats 0 to j leave in clocks r-j to r, and no later
+cut after that beat, in both outputs alike: beats 0 to j leave in clocks r-j to r, and no later
 beat of it is sent, so a reset first sampled in beat 11 leaves the whole
 frame. No frame is sent for a crossing whose beat 0 would come after
 clock r. An APB transfer that would complete in clock r or later ends
@@ -779,9 +923,9 @@ beat 11, or when its valid is low in any of beats 1 to 11. A bad port's data
 are still used, and every jet that it contributes to the merged lists is
 flagged suspect.
 
-An included port has a halo error when any of bits 0 to 5 and 22 to 27 of
-lanes 1, 2 or 3 of its beat 0 is set, that is a flag of one of its halo
-lanes.
+An included port has a halo error when any of bits 0 to 5, 22 to 27, 32
+to 37 and 54 to 59 of lanes 1, 2 or 3 of its beat 0 is set, that is a
+flag of the EM or the hadronic lane of one of its halo columns.
 
 Merged lists
 ~~~~~~~~~~~~
@@ -889,7 +1033,10 @@ Beat   Lane   Bits       Content
 ====== ====== ========== ========================================================
 
 The lane flags of beat 0 come from lanes 1 to 3 of beat 0 of the included
-ports, bits 6 to 21. Lane 3 of beats 1, 8 and 9 is zero. Entry i of size s
+ports. The flag of core column 6+c (c = 0 to 15) of each kind is the OR of
+bits 6+c and 38+c, the EM and the hadronic lane of that column, so the
+merged frame keeps one bit a column. The merger does not merge the
+instances' cluster frames. Lane 3 of beats 1, 8 and 9 is zero. Entry i of size s
 is in beat 2+2s+floor(i/8), lane floor((i mod 8)/2), bits 31:0 for even i
 and 63:32 for odd i, and lanes 2 and 3 of beats 3, 5 and 7 are zero. The
 CRC is zlib's CRC-32 over the 352 bytes of beats 0 to 10, in the order of
