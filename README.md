@@ -230,7 +230,8 @@ m043 waived and m048 proved equivalent, each with its reason in the
 table), `make coverage` in 3 s after the test runs and `make formal` in
 388 s (24 proofs and 14 deliberate test bugs). In `make test` the Verilator
 build of `tb_top` with coverage counters took 481 s, and the longest run,
-`full_occupancy_tall` in Verilator, took 89 s of its limit of 900 s. No
+`full_occupancy_tall` in Verilator, took 89 s of its limit of 900 s, so the test lane's longest path, the
+coverage build and then that run, was 570 s. No
 run took more than a tenth of its limit. The targets took 160 s (lint),
 3,735 s (test), 7 s (elab), 467 s (mutants), 3 s (coverage) and 1,191 s
 (formal) of processor time. The test runner stops a Verilator build after
