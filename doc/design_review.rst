@@ -329,3 +329,69 @@ that review, and each fix is in :doc:`interface` and
      - ``full_occupancy_tall`` (latency 39 on every frame at H = 6,
        frames matched), ``tall_random``, and the window-group sequence
        assertions of the lbuf and lmax checkers
+
+e/γ and τ clustering
+--------------------
+
+The clustering of revision 4 was checked the same way against the whole
+design. The rows below are findings 21 to 25 of that review, and each fix
+is in :doc:`interface` and :doc:`microarchitecture`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Conditioning masks each layer, cuts it against its noise threshold,
+       adds the layers, limits the sum at 1023 and then compares the three
+       seeds. Three carry chains in a row exceed one clock, so cond takes a
+       second clock and beat 0 moves to 40 clocks after the nominal
+       trailer, while the model and the tests expect 39.
+     - medium
+     - cond keeps one clock and the latency stays 39. The jet tower is the
+       limited sum of the raw layers, and the limit, the jet noise cut and
+       the seed comparisons all read the unlimited sum side by side, which
+       gives the same result because every threshold is at most 1023. The
+       layer noise cuts of the cluster path run beside the addition.
+     - ``clu_full_occupancy`` (latency 39 on both frames of every
+       crossing), ``make synth`` of the whole instance with cond at one
+       clock
+   * - Noise thresholds of 4 on each layer and a tower of 6 split 3 + 3:
+       both layers are cut and the jet tower becomes 0 instead of 6. A
+       missing header on the EM lane of column 10 alone leaves its
+       hadronic half, so split scenarios would not keep their jet results.
+     - medium
+     - ``NOISE_THR`` applies to the summed tower, so the jet path keeps its
+       rule, and ``NOISE_EM`` and ``NOISE_HAD`` apply to the cluster path
+       only. Existing scenarios keep their jet results when the layers sum
+       to the old tower and every lane error is applied to both lanes of
+       its column, and every expected frame is generated again.
+     - every scenario of revision 3 on split towers, ``clu_layer_errors``
+       (one layer's lane zeroed or failing its CRC, the other good),
+       ``clu_thresholds``
+   * - Reading "the 8 anchors at (r ± 1, x ± 1)" as the four diagonals, a
+       lone tower gives two RoIs, side-by-side RoIs are legal and a group
+       can exceed 16 candidates.
+     - low (document)
+     - The neighbours are the anchors of rows r-1 to r+1 and columns x-1
+       to x+1 other than the anchor itself.
+     - ``clu_lone_tower`` (a lone tower at each position of a 2 by 2, one
+       RoI), ``clu_dense`` (16 RoIs in one group, the densest legal
+       pattern), the RoI spacing proof ``clu_spacing`` and its concurrent
+       assertion in the cluster checker
+   * - The compactor asserts at most 12 candidates a group, so the cluster
+       lists' legal 16 would fire it.
+     - low
+     - The bound is a parameter of the compactor: 12 for a jet size and 16
+       for a cluster list.
+     - ``clu_dense`` with the compactor's bound at 16, the compactor proof
+       at its bound of 16
+   * - The plan said 28 lanes carry 480 bits of towers a crossing, which is
+       one lane's data words.
+     - low (document)
+     - 28 lanes carry 13,440 bits a crossing, and two layers need 26,880,
+       so the lane count doubles.
+     - None needed
