@@ -7,7 +7,8 @@ module rx_lane_fv (
     input logic [`SFJ_XNUM_W-1:0] orbit_len,
     input logic                   orbit_marker,
     input logic                   s_resync,
-    input logic [`SFJ_LANE_W-1:0] s_word
+    input logic [`SFJ_LANE_W-1:0] s_em_word,
+    input logic [`SFJ_LANE_W-1:0] s_had_word
 );
 
   localparam int LANES = `SFJ_LANES;
@@ -15,6 +16,8 @@ module rx_lane_fv (
   localparam int XW = `SFJ_XNUM_W;
   localparam int TW = `SFJ_TOK_W;
   localparam int HISTORY = 8;
+  localparam int HAD_LANE = `SFJ_HAD_LANE0;
+  localparam int FREE_LANES = 2;
   localparam logic [3:0] WINDOW_LAST = `SFJ_MAX_SKEW;
 
   // Hold the orbit length for the whole run
@@ -75,11 +78,20 @@ module rx_lane_fv (
       .m_marker_error()
   );
 
-  // Lane 0 is free, the other lanes and playback stay quiet
+  // The EM and hadronic lanes of column 0 are free, the other lanes and
+  // playback stay quiet
+  logic [`SFJ_BEAT_W-1:0] lane_data;
+
+  always_comb begin
+    lane_data = '0;
+    lane_data[0+:DW] = s_em_word;
+    lane_data[HAD_LANE*DW+:DW] = s_had_word;
+  end
+
   sfj_rx dut (
       .clk          (clk),
       .rst_n        (rst_n),
-      .s_lane_data  ({{(LANES - 1) * DW{1'b0}}, s_word}),
+      .s_lane_data  (lane_data),
       .s_phase      (phase),
       .s_xnum       (xnum),
       .s_search     (search),
@@ -99,90 +111,95 @@ module rx_lane_fv (
       .m_spy_beat   ()
   );
 
-  // Receiver model in receiver time
-  // The word of a clock is the pin word of the clock before, which is what
-  // the phase and crossing number inputs describe.
-  logic [DW-1:0] history[HISTORY+1];
-  logic [3:0] frame_left;
-  logic entered;
-  logic [2:0] entry_phase;
-  logic seen;
-  logic crossing_entered;
-  logic [2:0] crossing_phase;
-  logic crossing_seen;
-  logic flag_entered;
-  logic flag_seen;
-
-  wire [DW-1:0] word = history[0];
-  wire window = search & (phase <= WINDOW_LAST);
-  wire header = word[DW-1-:`SFJ_MARKER_W] == `SFJ_HEADER_MARKER;
-  wire free = flush | (frame_left == 4'd0);
-  wire enter = window & free & header & (word[XW-1:0] == xnum);
-
-  always_ff @(posedge clk) begin
-    history[0] <= s_word;
-    for (int i = 1; i <= HISTORY; i++) history[i] <= history[i-1];
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      frame_left       <= 4'd0;
-      entered          <= 1'b0;
-      entry_phase      <= 3'd0;
-      seen             <= 1'b0;
-      crossing_entered <= 1'b0;
-      crossing_phase   <= 3'd0;
-      crossing_seen    <= 1'b0;
-      flag_entered     <= 1'b0;
-      flag_seen        <= 1'b0;
-    end else begin
-      // Count the words of an entered frame
-      if (enter) frame_left <= 4'd11;
-      else if (!free) frame_left <= frame_left - 4'd1;
-      else frame_left <= 4'd0;
-
-      // Note entry and markers in the window
-      if (enter) begin
-        entered     <= 1'b1;
-        entry_phase <= phase[2:0];
-      end
-      if (window & header) seen <= 1'b1;
-
-      // Close the crossing at the end of the window
-      if (phase == WINDOW_LAST) begin
-        crossing_entered <= entered | enter;
-        crossing_phase   <= enter ? phase[2:0] : entry_phase;
-        crossing_seen    <= seen | (window & header);
-        entered          <= 1'b0;
-        seen             <= 1'b0;
-      end
-
-      // Keep the result for the flags of the crossing
-      if (m_tok[`SFJ_TOK_VALID] & m_tok[`SFJ_TOK_FIRST]) begin
-        flag_entered <= crossing_entered;
-        flag_seen    <= crossing_seen;
-      end
-    end
-  end
-
-  // Expected data word
-  // Group s of a crossing leaves in receiver clock 9+s and was the word at
-  // entry phase + 1 + s, so it is 8 - entry phase clocks old.
-  wire data_slot = m_tok[`SFJ_TOK_VALID] & m_tok[`SFJ_TOK_GVALID];
-  wire [DW-1:0] expected = (data_slot & crossing_entered) ? history[HISTORY-crossing_phase] : '0;
-
   logic started = 1'b0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) started <= 1'b1;
   end
 
-  always_comb begin
-    if (started) begin
-      assert (m_data[DW-1:0] == expected);
-      if (m_flags_valid) begin
-        assert (m_flags_miss[0] == (!flag_entered && !flag_seen));
-        assert (m_flags_mism[0] == (!flag_entered && flag_seen));
+  wire window = search & (phase <= WINDOW_LAST);
+  wire data_slot = m_tok[`SFJ_TOK_VALID] & m_tok[`SFJ_TOK_GVALID];
+
+  // Receiver model in receiver time, one for each free lane
+  // The word of a clock is the pin word of the clock before, which is what
+  // the phase and crossing number inputs describe.
+  for (genvar free = 0; free < FREE_LANES; free++) begin : g_free
+    localparam int LANE = (free == 0) ? 0 : HAD_LANE;
+
+    logic [DW-1:0] history[HISTORY+1];
+    logic [3:0] frame_left;
+    logic entered;
+    logic [2:0] entry_phase;
+    logic seen;
+    logic crossing_entered;
+    logic [2:0] crossing_phase;
+    logic crossing_seen;
+    logic flag_entered;
+    logic flag_seen;
+
+    wire [DW-1:0] word = history[0];
+    wire header = word[DW-1-:`SFJ_MARKER_W] == `SFJ_HEADER_MARKER;
+    wire free_now = flush | (frame_left == 4'd0);
+    wire enter = window & free_now & header & (word[XW-1:0] == xnum);
+
+    always_ff @(posedge clk) begin
+      history[0] <= lane_data[LANE*DW+:DW];
+      for (int i = 1; i <= HISTORY; i++) history[i] <= history[i-1];
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        frame_left       <= 4'd0;
+        entered          <= 1'b0;
+        entry_phase      <= 3'd0;
+        seen             <= 1'b0;
+        crossing_entered <= 1'b0;
+        crossing_phase   <= 3'd0;
+        crossing_seen    <= 1'b0;
+        flag_entered     <= 1'b0;
+        flag_seen        <= 1'b0;
+      end else begin
+        // Count the words of an entered frame
+        if (enter) frame_left <= 4'd11;
+        else if (!free_now) frame_left <= frame_left - 4'd1;
+        else frame_left <= 4'd0;
+
+        // Note entry and markers in the window
+        if (enter) begin
+          entered     <= 1'b1;
+          entry_phase <= phase[2:0];
+        end
+        if (window & header) seen <= 1'b1;
+
+        // Close the crossing at the end of the window
+        if (phase == WINDOW_LAST) begin
+          crossing_entered <= entered | enter;
+          crossing_phase   <= enter ? phase[2:0] : entry_phase;
+          crossing_seen    <= seen | (window & header);
+          entered          <= 1'b0;
+          seen             <= 1'b0;
+        end
+
+        // Keep the result for the flags of the crossing
+        if (m_tok[`SFJ_TOK_VALID] & m_tok[`SFJ_TOK_FIRST]) begin
+          flag_entered <= crossing_entered;
+          flag_seen    <= crossing_seen;
+        end
+      end
+    end
+
+    // Expected data word
+    // Group s of a crossing leaves in receiver clock 9+s and was the word at
+    // entry phase + 1 + s, so it is 8 - entry phase clocks old.
+    wire [DW-1:0] expected = (data_slot & crossing_entered) ? history[HISTORY-crossing_phase] : '0;
+
+    always_comb begin
+      if (started) begin
+        assert (m_data[LANE*DW+:DW] == expected);
+        if (m_flags_valid) begin
+          assert (m_flags_miss[LANE] == (!flag_entered && !flag_seen));
+          assert (m_flags_mism[LANE] == (!flag_entered && flag_seen));
+        end
       end
     end
   end

@@ -11,6 +11,7 @@ module tb_rx;
   localparam int MAX_CLOCKS = 12 * MAX_CROSSINGS + 2000;
   localparam int MIN_CROSSINGS = 300;
   localparam int MIN_CHECKS = 200000;
+  localparam int MIN_ONE_LAYER = 100;
   localparam int MAX_REPORTS = 10;
   localparam int TTC_LAG = 1;
 
@@ -126,6 +127,8 @@ module tb_rx;
   int unsigned stat_wraps = 0;
   int unsigned stat_flags[3];
   int unsigned stat_entered = 0;
+  int unsigned stat_one_zeroed = 0;
+  int unsigned stat_one_crc = 0;
 
   // Errors by check, a few printed of each
   localparam int CHECK_KINDS = 5;
@@ -341,6 +344,15 @@ module tb_rx;
       if (flag_mism[n][lane]) stat_flags[1]++;
       if (flag_crc[n][lane]) stat_flags[2]++;
     end
+
+    // Count columns that lose or fail one layer and keep the other
+    for (int n = 0; n < crossing_count; n++)
+    for (int col = 0; col < `SFJ_LAYER_LANES; col++) begin
+      int had = `SFJ_HAD_LANE0 + col;
+      if (entered[n][col] != entered[n][had]) stat_one_zeroed++;
+      if (entered[n][col] && entered[n][had] && flag_crc[n][col] != flag_crc[n][had])
+        stat_one_crc++;
+    end
   endtask
 
   // Token of a crossing's slot
@@ -524,14 +536,18 @@ module tb_rx;
              stat_kind[6], stat_kind[7], stat_kind[8], stat_kind[9]);
     $display("tb_rx: expected flags: %0d missing, %0d mismatch, %0d bad CRC; %0d frames entered",
              stat_flags[0], stat_flags[1], stat_flags[2], stat_entered);
+    $display("tb_rx: columns with one layer zeroed %0d, with one layer's CRC bad %0d",
+             stat_one_zeroed, stat_one_crc);
     for (int i = 0; i < CHECK_KINDS; i++)
       if (kind_errors[i] != 0) $display("tb_rx: %0d %s errors", kind_errors[i], kind_name[i]);
     $display("tb_rx: %0d crossings, %0d checks", crossing_count, checks);
-    if (errors == 0 && crossing_count >= MIN_CROSSINGS && checks >= MIN_CHECKS) begin
+    if (errors == 0 && crossing_count >= MIN_CROSSINGS && checks >= MIN_CHECKS &&
+        stat_one_zeroed >= MIN_ONE_LAYER && stat_one_crc >= MIN_ONE_LAYER) begin
       $display("TEST PASSED %s", test_name);
     end else begin
-      $error("tb_rx: %0d errors, %0d crossings, %0d checks (at least %0d and %0d needed)", errors,
-             crossing_count, checks, MIN_CROSSINGS, MIN_CHECKS);
+      $error({"tb_rx: %0d errors, %0d crossings, %0d checks, %0d and %0d one-layer columns ",
+              "(at least %0d, %0d and %0d needed)"}, errors, crossing_count, checks,
+             stat_one_zeroed, stat_one_crc, MIN_CROSSINGS, MIN_CHECKS, MIN_ONE_LAYER);
     end
     $finish;
   end
