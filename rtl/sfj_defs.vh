@@ -147,6 +147,8 @@
 `define SFJ_LAT_CAL 4
 `define SFJ_LAT_BITONIC 9
 `define SFJ_LAT_MERGE 2
+`define SFJ_LAT_CLU_WIN 3
+`define SFJ_LAT_CLU_MAX 2
 
 // Missing HT
 `define SFJ_MHT_COEF_W 12
