@@ -1,18 +1,21 @@
 // Bitonic sorter of one group's jets
 `include "sfj_defs.vh"
 
-module sfj_sort_bitonic (
-    input  wire                             clk,
-    input  wire [`SFJ_SLOTS*`SFJ_JET_W-1:0] s_jet,
-    output wire [ `SFJ_LIST*`SFJ_JET_W-1:0] m_jet
+module sfj_sort_bitonic #(
+    parameter integer REC_W  = `SFJ_JET_W,
+    parameter integer ET_LSB = `SFJ_JET_W - `SFJ_JET_ET_W,
+    parameter integer ET_W   = `SFJ_JET_ET_W
+) (
+    input  wire                        clk,
+    input  wire [`SFJ_SLOTS*REC_W-1:0] s_jet,
+    output wire [ `SFJ_LIST*REC_W-1:0] m_jet
 );
 
-  localparam integer JET_W = `SFJ_JET_W;
+  localparam integer JET_W = REC_W;
   localparam integer SLOT_W = `SFJ_SLOT_IDX_W;
   localparam integer ENTRY_W = JET_W + SLOT_W;
   localparam integer SLOTS = `SFJ_SLOTS;
   localparam integer LIST = `SFJ_LIST;
-  localparam integer ET_W = `SFJ_JET_ET_W;
   localparam integer KEY_W = 1 + ET_W + SLOT_W;
   localparam integer RUN = 4;
 
@@ -59,7 +62,10 @@ module sfj_sort_bitonic (
   sfj_sort_bitonic_level #(
       .BLOCK      (2),
       .DISTANCE   (1),
-      .CLEAR_EMPTY(1)
+      .CLEAR_EMPTY(1),
+      .REC_W      (REC_W),
+      .ET_LSB     (ET_LSB),
+      .ET_W       (ET_W)
   ) u_level_1 (
       .clk    (clk),
       .s_entry(entry),
@@ -96,9 +102,9 @@ module sfj_sort_bitonic (
       for (member = 0; member < RUN; member = member + 1) begin : g_entry
         localparam integer INVERTED = SLOTS - 1 - BASE - member;
         wire [JET_W-1:0] jet = s_jet[(BASE+member)*JET_W+:JET_W];
-        wire valid = jet[`SFJ_JET_VALID];
+        wire valid = jet[0];
         assign entry[(BASE+member)*ENTRY_W+:ENTRY_W] = {jet, INVERTED[SLOT_W-1:0]};
-        assign key[member*KEY_W+:KEY_W] = {valid, jet[`SFJ_JET_ETF], INVERTED[SLOT_W-1:0]};
+        assign key[member*KEY_W+:KEY_W] = {valid, jet[ET_LSB+:ET_W], INVERTED[SLOT_W-1:0]};
       end
 
       // Compare every two entries once
@@ -183,7 +189,10 @@ module sfj_sort_bitonic (
   // Sort runs of 8
   sfj_sort_bitonic_level #(
       .BLOCK   (8),
-      .DISTANCE(4)
+      .DISTANCE(4),
+      .REC_W(REC_W),
+      .ET_LSB(ET_LSB),
+      .ET_W(ET_W)
   ) u_level_4 (
       .clk    (clk),
       .s_entry(level_3),
@@ -192,7 +201,10 @@ module sfj_sort_bitonic (
 
   sfj_sort_bitonic_level #(
       .BLOCK   (8),
-      .DISTANCE(2)
+      .DISTANCE(2),
+      .REC_W(REC_W),
+      .ET_LSB(ET_LSB),
+      .ET_W(ET_W)
   ) u_level_5 (
       .clk    (clk),
       .s_entry(level_4),
@@ -201,7 +213,10 @@ module sfj_sort_bitonic (
 
   sfj_sort_bitonic_level #(
       .BLOCK   (8),
-      .DISTANCE(1)
+      .DISTANCE(1),
+      .REC_W(REC_W),
+      .ET_LSB(ET_LSB),
+      .ET_W(ET_W)
   ) u_level_6 (
       .clk    (clk),
       .s_entry(level_5),
@@ -211,7 +226,10 @@ module sfj_sort_bitonic (
   // Merge the two sorted halves of 8
   sfj_sort_bitonic_level #(
       .BLOCK   (16),
-      .DISTANCE(8)
+      .DISTANCE(8),
+      .REC_W(REC_W),
+      .ET_LSB(ET_LSB),
+      .ET_W(ET_W)
   ) u_level_7 (
       .clk    (clk),
       .s_entry(level_6),
@@ -224,7 +242,10 @@ module sfj_sort_bitonic (
   sfj_sort_bitonic_level #(
       .BLOCK    (16),
       .DISTANCE (4),
-      .OUT_COUNT(LIST)
+      .OUT_COUNT(LIST),
+      .REC_W    (REC_W),
+      .ET_LSB   (ET_LSB),
+      .ET_W     (ET_W)
   ) u_level_8 (
       .clk    (clk),
       .s_entry(level_7),
@@ -235,7 +256,10 @@ module sfj_sort_bitonic (
       .BLOCK    (16),
       .DISTANCE (2),
       .IN_COUNT (LIST),
-      .OUT_COUNT(LIST)
+      .OUT_COUNT(LIST),
+      .REC_W    (REC_W),
+      .ET_LSB   (ET_LSB),
+      .ET_W     (ET_W)
   ) u_level_9 (
       .clk    (clk),
       .s_entry(level_8),
@@ -247,7 +271,10 @@ module sfj_sort_bitonic (
       .DISTANCE (1),
       .IN_COUNT (LIST),
       .OUT_COUNT(LIST),
-      .KEEP_SLOT(0)
+      .KEEP_SLOT(0),
+      .REC_W    (REC_W),
+      .ET_LSB   (ET_LSB),
+      .ET_W     (ET_W)
   ) u_level_10 (
       .clk    (clk),
       .s_entry(level_9),

@@ -1,34 +1,61 @@
 // Candidate compactor
 `include "sfj_defs.vh"
 
-module sfj_sort_compact (
-    input  wire                                             clk,
-    input  wire                                             rst_n,
-    input  wire [                           `SFJ_TOK_W-1:0] s_tok,
-    input  wire [           `SFJ_SIZES*`SFJ_GROUP_CORE-1:0] s_cand,
-    input  wire [`SFJ_SIZES*`SFJ_GROUP_CORE*`SFJ_SUM_W-1:0] s_sum,
-    input  wire [           `SFJ_SIZES*`SFJ_GROUP_CORE-1:0] s_hsat,
-    input  wire [           `SFJ_SIZES*`SFJ_GROUP_CORE-1:0] s_hbad,
-    output wire [                           `SFJ_TOK_W-1:0] m_tok,
-    output wire [      `SFJ_SIZES*`SFJ_SLOTS*`SFJ_CS_W-1:0] m_slot
+module sfj_sort_compact #(
+    parameter integer LISTS     = `SFJ_SIZES,
+    parameter integer POSITIONS = `SFJ_GROUP_CORE,
+    parameter integer BOUND     = `SFJ_JET_BOUND,
+    parameter integer REC_W     = `SFJ_CS_W,
+    parameter integer ET_LSB    = `SFJ_CS_W - `SFJ_SUM_W,
+    parameter integer ET_W      = `SFJ_SUM_W
+) (
+    input  wire                                                       clk,
+    input  wire                                                       rst_n,
+    input  wire [                                     `SFJ_TOK_W-1:0] s_tok,
+    input  wire [                                LISTS*POSITIONS-1:0] s_cand,
+    input  wire [LISTS*POSITIONS*(REC_W-3-`SFJ_COL_W-`SFJ_ROW_W)-1:0] s_sum,
+    input  wire [                                LISTS*POSITIONS-1:0] s_hsat,
+    input  wire [                                LISTS*POSITIONS-1:0] s_hbad,
+    output wire [                                     `SFJ_TOK_W-1:0] m_tok,
+    output wire [                         LISTS*`SFJ_SLOTS*REC_W-1:0] m_slot
 );
 
   localparam integer TOK_W = `SFJ_TOK_W;
-  localparam integer SIZES = `SFJ_SIZES;
-  localparam integer SUM_W = `SFJ_SUM_W;
+  localparam integer SIZES = LISTS;
   localparam integer CORE_FIRST = `SFJ_CORE_FIRST;
   localparam integer CORE_COLS = `SFJ_CORE_COLS;
-  localparam integer CORE = `SFJ_GROUP_CORE;
+  localparam integer CORE = POSITIONS;
   localparam integer SLOTS = `SFJ_SLOTS;
-  localparam integer CS_W = `SFJ_CS_W;
+  localparam integer CS_W = REC_W;
   localparam integer COL_W = `SFJ_COL_W;
-  localparam integer LEVELS = 6;
+  localparam integer ROWS = POSITIONS / CORE_COLS;
+  // Flags between the bad bit and the column, none in a jet record
+  localparam integer FLAG_W = ET_LSB - 3 - COL_W - `SFJ_ROW_W;
+  // Bits a position on s_sum: the ET over the flags
+  localparam integer SUM_W = ET_W + FLAG_W;
+  localparam integer LEVELS = $clog2(POSITIONS);
   localparam integer FIRST_LEVELS = LEVELS - 2;
   localparam integer QUARTER = 1 << FIRST_LEVELS;
   localparam integer COUNT_W = FIRST_LEVELS + 1;
   localparam integer RANK_W = LEVELS + 1;
   localparam integer ROW_W = `SFJ_ROW_W;
   localparam integer CAND_INFO_W = SUM_W + 2;
+
+  // Stop elaboration on a layout that the slots cannot hold
+  // The ET must be the top field of the record, a group must be whole rows
+  // and a power of two for the prefix, and a group of more candidates than
+  // slots would lose some. The missing modules name the cause.
+  generate
+    if (ET_LSB + ET_W != REC_W) begin : g_record_check
+      sfj_sort_compact_needs_et_on_top u_record_mismatch ();
+    end
+    if ((CORE % CORE_COLS != 0) || (CORE != (1 << LEVELS))) begin : g_group_check
+      sfj_sort_compact_needs_whole_rows_power_of_two u_group_mismatch ();
+    end
+    if (BOUND > SLOTS) begin : g_bound_check
+      sfj_sort_compact_needs_bound_within_slots u_bound_mismatch ();
+    end
+  endgenerate
 
   reg [TOK_W-1:0] tok_reg;
   reg [TOK_W-1:0] hit_tok_reg;
@@ -105,11 +132,12 @@ module sfj_sort_compact (
       wire [                   SLOTS*CS_W-1:0] slot_next;
       wire [                    CORE*CS_W-1:0] record;
 
-      // Count candidates over the last 16 positions, inclusive
-      // These are the first four levels of a Kogge-Stone prefix over the 64
-      // positions. The last two levels are folded into the rank match of
-      // the next clock, where each rank is a sum of four counts, and the
-      // matches move the records into their slots in the clock after.
+      // Count candidates over the last quarter of the positions, inclusive
+      // These are the first levels of a Kogge-Stone prefix over the
+      // positions (four of six for 64). The last two levels are folded into
+      // the rank match of the next clock, where each rank is a sum of four
+      // counts, and the matches move the records into their slots in the
+      // clock after.
       wire [(FIRST_LEVELS+1)*CORE*COUNT_W-1:0] span;
       for (pos = 0; pos < CORE; pos = pos + 1) begin : g_span_start
         assign span[pos*COUNT_W+:COUNT_W] = {{(COUNT_W - 1) {1'b0}}, cand[pos]};
@@ -159,19 +187,32 @@ module sfj_sort_compact (
       for (pos = 0; pos < CORE; pos = pos + 1) begin : g_record
         localparam integer ROW_IN_GROUP = pos / CORE_COLS;
         localparam integer COL = CORE_FIRST + pos % CORE_COLS;
-        wire [ROW_W-1:0] row_number = {hit_group_reg, ROW_IN_GROUP[1:0]};
-        assign record[pos*CS_W+:CS_W] = {
-          hit_info_reg[pos*CAND_INFO_W+2+:SUM_W],
-          row_number,
-          COL[COL_W-1:0],
-          hit_info_reg[pos*CAND_INFO_W+1],
-          hit_info_reg[pos*CAND_INFO_W],
-          1'b1
-        };
+        wire [ROW_W-1:0] row_number = {{(ROW_W - 4) {1'b0}}, hit_group_reg} * ROWS[ROW_W-1:0] +
+            ROW_IN_GROUP[ROW_W-1:0];
+        if (FLAG_W > 0) begin : g_flags
+          assign record[pos*CS_W+:CS_W] = {
+            hit_info_reg[pos*CAND_INFO_W+2+FLAG_W+:ET_W],
+            row_number,
+            COL[COL_W-1:0],
+            hit_info_reg[pos*CAND_INFO_W+2+:FLAG_W],
+            hit_info_reg[pos*CAND_INFO_W+1],
+            hit_info_reg[pos*CAND_INFO_W],
+            1'b1
+          };
+        end else begin : g_no_flags
+          assign record[pos*CS_W+:CS_W] = {
+            hit_info_reg[pos*CAND_INFO_W+2+:SUM_W],
+            row_number,
+            COL[COL_W-1:0],
+            hit_info_reg[pos*CAND_INFO_W+1],
+            hit_info_reg[pos*CAND_INFO_W],
+            1'b1
+          };
+        end
       end
 
       // Line up the counts that make up each rank
-      // Position i adds the counts that end 16, 32 and 48 positions back.
+      // Position i adds the counts that end one, two and three quarters back.
       wire [4*CORE*RANK_W-1:0] term;
       for (pos = 0; pos < CORE; pos = pos + 1) begin : g_term
         for (level = 0; level < 4; level = level + 1) begin : g_quarter

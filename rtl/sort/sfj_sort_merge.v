@@ -1,21 +1,25 @@
 // Group sort and running top-12 merge
 `include "sfj_defs.vh"
 
-module sfj_sort_merge (
-    input  wire                                        clk,
-    input  wire                                        rst_n,
-    input  wire [                      `SFJ_TOK_W-1:0] s_tok,
-    input  wire [`SFJ_SIZES*`SFJ_SLOTS*`SFJ_JET_W-1:0] s_jet,
-    output wire [                      `SFJ_TOK_W-1:0] m_tok,
-    output wire [ `SFJ_SIZES*`SFJ_LIST*`SFJ_JET_W-1:0] m_list
+module sfj_sort_merge #(
+    parameter integer LISTS  = `SFJ_SIZES,
+    parameter integer REC_W  = `SFJ_JET_W,
+    parameter integer ET_LSB = `SFJ_JET_W - `SFJ_JET_ET_W,
+    parameter integer ET_W   = `SFJ_JET_ET_W
+) (
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire [            `SFJ_TOK_W-1:0] s_tok,
+    input  wire [LISTS*`SFJ_SLOTS*REC_W-1:0] s_jet,
+    output wire [            `SFJ_TOK_W-1:0] m_tok,
+    output wire [ LISTS*`SFJ_LIST*REC_W-1:0] m_list
 );
 
   localparam integer TOK_W = `SFJ_TOK_W;
-  localparam integer SIZES = `SFJ_SIZES;
+  localparam integer SIZES = LISTS;
   localparam integer SLOTS = `SFJ_SLOTS;
   localparam integer LIST = `SFJ_LIST;
-  localparam integer JET_W = `SFJ_JET_W;
-  localparam integer ET_W = `SFJ_JET_ET_W;
+  localparam integer JET_W = REC_W;
   localparam integer KEY_W = 1 + ET_W;
   localparam integer LEVELS = `SFJ_LAT_BITONIC;
   localparam integer CHOICES = 3 * LIST;
@@ -96,11 +100,11 @@ module sfj_sort_merge (
     end
   endfunction
 
-  // Take the sort key of a jet
+  // Take the sort key of a jet, whose valid bit is bit 0
   function automatic [KEY_W-1:0] key_of;
     input [JET_W-1:0] jet;
     begin
-      key_of = {jet[`SFJ_JET_VALID], jet[`SFJ_JET_ETF]};
+      key_of = {jet[0], jet[ET_LSB+:ET_W]};
     end
   endfunction
 
@@ -130,7 +134,11 @@ module sfj_sort_merge (
       reg  [   LIST*JET_W-1:0] even_hold_reg;
       reg  [   LIST*JET_W-1:0] list_reg;
 
-      sfj_sort_bitonic u_bitonic (
+      sfj_sort_bitonic #(
+          .REC_W (REC_W),
+          .ET_LSB(ET_LSB),
+          .ET_W  (ET_W)
+      ) u_bitonic (
           .clk  (clk),
           .s_jet(s_jet[size*SLOTS*JET_W+:SLOTS*JET_W]),
           .m_jet(bitonic_out)
