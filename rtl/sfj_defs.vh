@@ -147,6 +147,8 @@
 `define SFJ_LAT_CAL 4
 `define SFJ_LAT_BITONIC 9
 `define SFJ_LAT_MERGE 2
+// The cluster sort is the compactor, sorter and merge of the jet lists
+`define SFJ_LAT_CLU_SORT (`SFJ_LAT_COMPACT + `SFJ_LAT_BITONIC + `SFJ_LAT_MERGE)
 
 // Missing HT
 `define SFJ_MHT_COEF_W 12
