@@ -1,0 +1,2 @@
++incdir+rtl
+rtl/clu/sfj_clu_tx.v
