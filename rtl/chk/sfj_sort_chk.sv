@@ -1,13 +1,19 @@
 // Compactor and merge checkers
 `include "sfj_defs.vh"
 
-module sfj_sort_compact_chk (
-    input logic                                       clk,
-    input logic                                       rst_n,
-    input logic [                     `SFJ_TOK_W-1:0] s_tok,
-    input logic [     `SFJ_SIZES*`SFJ_GROUP_CORE-1:0] s_cand,
-    input logic [                     `SFJ_TOK_W-1:0] m_tok,
-    input logic [`SFJ_SIZES*`SFJ_SLOTS*`SFJ_CS_W-1:0] m_slot
+module sfj_sort_compact_chk #(
+    parameter int LISTS     = `SFJ_SIZES,
+    parameter int POSITIONS = `SFJ_GROUP_CORE,
+    parameter int BOUND     = `SFJ_JET_BOUND,
+    parameter int REC_W     = `SFJ_CS_W,
+    parameter int ET_LSB    = `SFJ_CS_W - `SFJ_SUM_W
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic [            `SFJ_TOK_W-1:0] s_tok,
+    input logic [       LISTS*POSITIONS-1:0] s_cand,
+    input logic [            `SFJ_TOK_W-1:0] m_tok,
+    input logic [LISTS*`SFJ_SLOTS*REC_W-1:0] m_slot
 );
 
   // Hold off checks in the last clock of a reset
@@ -16,12 +22,16 @@ module sfj_sort_compact_chk (
   logic rst_n_past;
   always_ff @(posedge clk) rst_n_past <= rst_n;
 
-  localparam int SIZES = `SFJ_SIZES;
-  localparam int CORE = `SFJ_GROUP_CORE;
+  localparam int SIZES = LISTS;
+  localparam int CORE = POSITIONS;
   localparam int SLOTS = `SFJ_SLOTS;
-  localparam int CS_W = `SFJ_CS_W;
-  localparam int MAX_CAND = `SFJ_LIST;
+  localparam int CS_W = REC_W;
   localparam int LAG = `SFJ_LAT_COMPACT;
+
+  // Row and column sit below the ET in every slot record
+  localparam int ROW_LSB = ET_LSB - `SFJ_ROW_W;
+  localparam int COL_LSB = ROW_LSB - `SFJ_COL_W;
+  localparam int PLACE_W = `SFJ_ROW_W + `SFJ_COL_W;
 
   logic [1:0] warm_reg;
 
@@ -37,13 +47,11 @@ module sfj_sort_compact_chk (
     slots_ordered = 1'b1;
     for (int i = 0; i < SLOTS; i++) begin
       this_slot = slot[i*CS_W+:CS_W];
-      if (!this_slot[`SFJ_CS_VALID] && (this_slot != '0)) slots_ordered = 1'b0;
+      if (!this_slot[0] && (this_slot != '0)) slots_ordered = 1'b0;
       if (i > 0) begin
         last_slot = slot[(i-1)*CS_W+:CS_W];
-        if (this_slot[`SFJ_CS_VALID] && !last_slot[`SFJ_CS_VALID]) slots_ordered = 1'b0;
-        if (this_slot[`SFJ_CS_VALID] &&
-            ({this_slot[`SFJ_CS_ROW], this_slot[`SFJ_CS_COL]} <=
-             {last_slot[`SFJ_CS_ROW], last_slot[`SFJ_CS_COL]})) begin
+        if (this_slot[0] && !last_slot[0]) slots_ordered = 1'b0;
+        if (this_slot[0] && (this_slot[COL_LSB+:PLACE_W] <= last_slot[COL_LSB+:PLACE_W])) begin
           slots_ordered = 1'b0;
         end
       end
@@ -52,7 +60,7 @@ module sfj_sort_compact_chk (
 
   function automatic int valid_slots(input logic [SLOTS*CS_W-1:0] slot);
     valid_slots = 0;
-    for (int i = 0; i < SLOTS; i++) valid_slots += int'(slot[i*CS_W+`SFJ_CS_VALID]);
+    for (int i = 0; i < SLOTS; i++) valid_slots += int'(slot[i*CS_W]);
   endfunction
 
   function automatic logic rows_in_group(input logic [SLOTS*CS_W-1:0] slot,
@@ -62,8 +70,8 @@ module sfj_sort_compact_chk (
     rows_in_group = 1'b1;
     for (int i = 0; i < SLOTS; i++) begin
       this_slot = slot[i*CS_W+:CS_W];
-      row = this_slot[`SFJ_CS_ROW];
-      if (this_slot[`SFJ_CS_VALID] && (row[`SFJ_ROW_W-1:2] != group)) rows_in_group = 1'b0;
+      row = this_slot[ROW_LSB+:`SFJ_ROW_W];
+      if (this_slot[0] && (row[`SFJ_ROW_W-1:2] != group)) rows_in_group = 1'b0;
     end
   endfunction
 
@@ -77,10 +85,10 @@ module sfj_sort_compact_chk (
 
   generate
     for (genvar s = 0; s < SIZES; s++) begin : g_size
-      a_at_most_12 :
+      a_at_most_bound :
       assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) $countones(
           s_cand[s*CORE+:CORE]
-      ) <= MAX_CAND);
+      ) <= BOUND);
 
       a_slots_ordered :
       assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) (warm_reg >= LAG) |-> slots_ordered(
@@ -103,25 +111,32 @@ module sfj_sort_compact_chk (
 
 endmodule
 
-module sfj_sort_merge_chk (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic [                      `SFJ_TOK_W-1:0] s_tok,
-    input logic [                      `SFJ_TOK_W-1:0] m_tok,
-    input logic [ `SFJ_SIZES*`SFJ_LIST*`SFJ_JET_W-1:0] m_list,
-    input logic [                      `SFJ_TOK_W-1:0] merge_tok,
-    input logic [ `SFJ_SIZES*`SFJ_LIST*`SFJ_JET_W-1:0] sorted_jet,
-    input logic [`SFJ_SIZES*`SFJ_LIST*3*`SFJ_LIST-1:0] select
+module sfj_sort_merge_chk #(
+    parameter int LISTS  = `SFJ_SIZES,
+    parameter int REC_W  = `SFJ_JET_W,
+    parameter int ET_LSB = `SFJ_JET_W - `SFJ_JET_ET_W,
+    parameter int ET_W   = `SFJ_JET_ET_W
+) (
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic [                 `SFJ_TOK_W-1:0] s_tok,
+    input logic [                 `SFJ_TOK_W-1:0] m_tok,
+    input logic [      LISTS*`SFJ_LIST*REC_W-1:0] m_list,
+    input logic [                 `SFJ_TOK_W-1:0] merge_tok,
+    input logic [      LISTS*`SFJ_LIST*REC_W-1:0] sorted_jet,
+    input logic [LISTS*`SFJ_LIST*3*`SFJ_LIST-1:0] select
 );
 
   // Hold off checks in the last clock of a reset
   logic rst_n_past;
   always_ff @(posedge clk) rst_n_past <= rst_n;
 
-  localparam int SIZES = `SFJ_SIZES;
+  localparam int SIZES = LISTS;
   localparam int LIST = `SFJ_LIST;
-  localparam int JET_W = `SFJ_JET_W;
+  localparam int JET_W = REC_W;
   localparam int CHOICES = 3 * LIST;
+  localparam int PLACE_W = `SFJ_ROW_W + `SFJ_COL_W;
+  localparam int COL_LSB = ET_LSB - PLACE_W;
   localparam int LAG = `SFJ_LAT_BITONIC + `SFJ_LAT_MERGE;
 
   logic [3:0] warm_reg;
@@ -135,20 +150,19 @@ module sfj_sort_merge_chk (
   function automatic logic jets_sorted(input logic [LIST*JET_W-1:0] jets);
     logic [JET_W-1:0] this_jet;
     logic [JET_W-1:0] last_jet;
-    logic [`SFJ_JET_ET_W:0] this_key;
-    logic [`SFJ_JET_ET_W:0] last_key;
+    logic [ET_W:0] this_key;
+    logic [ET_W:0] last_key;
     jets_sorted = 1'b1;
     for (int i = 0; i < LIST; i++) begin
       this_jet = jets[i*JET_W+:JET_W];
-      if (!this_jet[`SFJ_JET_VALID] && (this_jet != '0)) jets_sorted = 1'b0;
+      if (!this_jet[0] && (this_jet != '0)) jets_sorted = 1'b0;
       if (i > 0) begin
         last_jet = jets[(i-1)*JET_W+:JET_W];
-        this_key = {this_jet[`SFJ_JET_VALID], this_jet[`SFJ_JET_ETF]};
-        last_key = {last_jet[`SFJ_JET_VALID], last_jet[`SFJ_JET_ETF]};
+        this_key = {this_jet[0], this_jet[ET_LSB+:ET_W]};
+        last_key = {last_jet[0], last_jet[ET_LSB+:ET_W]};
         if (this_key > last_key) jets_sorted = 1'b0;
-        if (this_jet[`SFJ_JET_VALID] && (this_key == last_key) &&
-            ({this_jet[`SFJ_JET_ROW], this_jet[`SFJ_JET_COL]} <=
-             {last_jet[`SFJ_JET_ROW], last_jet[`SFJ_JET_COL]})) begin
+        if (this_jet[0] && (this_key == last_key) &&
+            (this_jet[COL_LSB+:PLACE_W] <= last_jet[COL_LSB+:PLACE_W])) begin
           jets_sorted = 1'b0;
         end
       end
@@ -200,7 +214,13 @@ module sfj_sort_merge_chk (
 
 endmodule
 
-bind sfj_sort_compact sfj_sort_compact_chk u_sfj_sort_compact_chk (
+bind sfj_sort_compact sfj_sort_compact_chk #(
+    .LISTS    (LISTS),
+    .POSITIONS(POSITIONS),
+    .BOUND    (BOUND),
+    .REC_W    (REC_W),
+    .ET_LSB   (ET_LSB)
+) u_sfj_sort_compact_chk (
     .clk   (clk),
     .rst_n (rst_n),
     .s_tok (s_tok),
@@ -209,7 +229,12 @@ bind sfj_sort_compact sfj_sort_compact_chk u_sfj_sort_compact_chk (
     .m_slot(m_slot)
 );
 
-bind sfj_sort_merge sfj_sort_merge_chk u_sfj_sort_merge_chk (
+bind sfj_sort_merge sfj_sort_merge_chk #(
+    .LISTS (LISTS),
+    .REC_W (REC_W),
+    .ET_LSB(ET_LSB),
+    .ET_W  (ET_W)
+) u_sfj_sort_merge_chk (
     .clk       (clk),
     .rst_n     (rst_n),
     .s_tok     (s_tok),

@@ -2,9 +2,12 @@
 `include "sfj_defs.vh"
 
 // SIZE only keeps the three instances apart, because Verilator merges the
-// cover points of instances with equal parameters
+// cover points of instances with equal parameters. COUNTED is clear where
+// the checker is bound to a cluster sort, whose points are those of the
+// cluster frame.
 module sfj_sort_compact_cov_size #(
-    parameter int SIZE = 0
+    parameter int SIZE    = 0,
+    parameter bit COUNTED = 1'b1
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -34,47 +37,61 @@ module sfj_sort_compact_cov_size #(
   end
 
   c_group_full :
-  cover property (@(posedge clk) disable iff (!rst_n) s_tok[`SFJ_TOK_GVALID] && (group_count == LIST));
+  cover property (@(posedge clk) disable iff (!rst_n || !COUNTED)
+      s_tok[`SFJ_TOK_GVALID] && (group_count == LIST));
 
   c_crossing_over :
-  cover property (@(posedge clk) disable iff (!rst_n) last_group && (crossing_count + group_count > LIST));
+  cover property (@(posedge clk) disable iff (!rst_n || !COUNTED)
+      last_group && (crossing_count + group_count > LIST));
 
 endmodule
 
-module sfj_sort_compact_cov (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic [                `SFJ_TOK_W-1:0] s_tok,
-    input logic [`SFJ_SIZES*`SFJ_GROUP_CORE-1:0] s_cand
+module sfj_sort_compact_cov #(
+    parameter int LISTS     = `SFJ_SIZES,
+    parameter int POSITIONS = `SFJ_GROUP_CORE,
+    parameter int BOUND     = `SFJ_JET_BOUND
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic [     `SFJ_TOK_W-1:0] s_tok,
+    input logic [LISTS*POSITIONS-1:0] s_cand
 );
 
   localparam int CORE = `SFJ_GROUP_CORE;
+  localparam bit COUNTED = (LISTS == `SFJ_SIZES) && (POSITIONS == CORE) && (BOUND == `SFJ_JET_BOUND);
+
+  // Give the size instances the jet vector, empty for a cluster sort
+  logic [`SFJ_SIZES*CORE-1:0] jet_cand;
+  assign jet_cand = COUNTED ? (`SFJ_SIZES * CORE)'(s_cand) : '0;
 
   sfj_sort_compact_cov_size #(
-      .SIZE(0)
+      .SIZE   (0),
+      .COUNTED(COUNTED)
   ) u_5x5 (
       .clk   (clk),
       .rst_n (rst_n),
       .s_tok (s_tok),
-      .s_cand(s_cand[0*CORE+:CORE])
+      .s_cand(jet_cand[0*CORE+:CORE])
   );
 
   sfj_sort_compact_cov_size #(
-      .SIZE(1)
+      .SIZE   (1),
+      .COUNTED(COUNTED)
   ) u_7x7 (
       .clk   (clk),
       .rst_n (rst_n),
       .s_tok (s_tok),
-      .s_cand(s_cand[1*CORE+:CORE])
+      .s_cand(jet_cand[1*CORE+:CORE])
   );
 
   sfj_sort_compact_cov_size #(
-      .SIZE(2)
+      .SIZE   (2),
+      .COUNTED(COUNTED)
   ) u_9x9 (
       .clk   (clk),
       .rst_n (rst_n),
       .s_tok (s_tok),
-      .s_cand(s_cand[2*CORE+:CORE])
+      .s_cand(jet_cand[2*CORE+:CORE])
   );
 
 endmodule
@@ -82,14 +99,18 @@ endmodule
 // SIZE only keeps the three instances apart, because Verilator merges the
 // cover points of instances with equal parameters
 module sfj_sort_merge_cov_size #(
-    parameter int SIZE = 0
+    parameter int SIZE    = 0,
+    parameter bit COUNTED = 1'b1,
+    parameter int REC_W   = `SFJ_JET_W,
+    parameter int ET_LSB  = `SFJ_JET_W - `SFJ_JET_ET_W,
+    parameter int ET_W    = `SFJ_JET_ET_W
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic [           `SFJ_TOK_W-1:0] s_tok,
-    input logic [`SFJ_SLOTS*`SFJ_JET_W-1:0] s_jet,
-    input logic [           `SFJ_TOK_W-1:0] m_tok,
-    input logic [ `SFJ_LIST*`SFJ_JET_W-1:0] m_list
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic [      `SFJ_TOK_W-1:0] s_tok,
+    input logic [`SFJ_SLOTS*REC_W-1:0] s_jet,
+    input logic [      `SFJ_TOK_W-1:0] m_tok,
+    input logic [ `SFJ_LIST*REC_W-1:0] m_list
 );
 
   if ((SIZE < 0) || (SIZE >= `SFJ_SIZES)) begin : g_size_check
@@ -98,17 +119,20 @@ module sfj_sort_merge_cov_size #(
 
   localparam int SLOTS = `SFJ_SLOTS;
   localparam int LIST = `SFJ_LIST;
-  localparam int JET_W = `SFJ_JET_W;
+  localparam int JET_W = REC_W;
   localparam int LAG = `SFJ_LAT_BITONIC + `SFJ_LAT_MERGE;
+  localparam int ROW_LSB = ET_LSB - `SFJ_ROW_W;
+  localparam int COL_LSB = ROW_LSB - `SFJ_COL_W;
+  localparam int PLACE_W = `SFJ_ROW_W + `SFJ_COL_W;
 
   // Tell whether one valid jet goes ahead of another
   function automatic logic ahead(input logic [JET_W-1:0] jet, input logic [JET_W-1:0] other);
-    if (jet[`SFJ_JET_ETF] != other[`SFJ_JET_ETF]) return jet[`SFJ_JET_ETF] > other[`SFJ_JET_ETF];
-    return {jet[`SFJ_JET_ROW], jet[`SFJ_JET_COL]} < {other[`SFJ_JET_ROW], other[`SFJ_JET_COL]};
+    if (jet[ET_LSB+:ET_W] != other[ET_LSB+:ET_W]) return jet[ET_LSB+:ET_W] > other[ET_LSB+:ET_W];
+    return jet[COL_LSB+:PLACE_W] < other[COL_LSB+:PLACE_W];
   endfunction
 
   function automatic logic tied(input logic [JET_W-1:0] jet, input logic [JET_W-1:0] other);
-    return jet[`SFJ_JET_VALID] && other[`SFJ_JET_VALID] && (jet[`SFJ_JET_ETF] == other[`SFJ_JET_ETF]);
+    return jet[0] && other[0] && (jet[ET_LSB+:ET_W] == other[ET_LSB+:ET_W]);
   endfunction
 
   // Find the jets of the entering group that the sorter passes on
@@ -132,9 +156,9 @@ module sfj_sort_merge_cov_size #(
       /*verilator unroll_disable*/
       for (int j = 0; j < SLOTS; j++) begin
         other = s_jet[j*JET_W+:JET_W];
-        if ((j != i) && other[`SFJ_JET_VALID] && ahead(other, jet)) place++;
+        if ((j != i) && other[0] && ahead(other, jet)) place++;
       end
-      entering[i] = s_tok[`SFJ_TOK_GVALID] && jet[`SFJ_JET_VALID] && (place < LIST);
+      entering[i] = s_tok[`SFJ_TOK_GVALID] && jet[0] && (place < LIST);
     end
 
     // Count a tie of one group where the sorter keeps at least the first
@@ -145,7 +169,7 @@ module sfj_sort_merge_cov_size #(
       for (int j = 0; j < SLOTS; j++) begin
         other = s_jet[j*JET_W+:JET_W];
         if ((j != i) && entering[i] && tied(jet, other) && ahead(jet, other)) begin
-          if (other[`SFJ_JET_ROW] == jet[`SFJ_JET_ROW]) tie_in_group_column = 1'b1;
+          if (other[ROW_LSB+:`SFJ_ROW_W] == jet[ROW_LSB+:`SFJ_ROW_W]) tie_in_group_column = 1'b1;
           else tie_in_group_row = 1'b1;
         end
       end
@@ -244,7 +268,7 @@ module sfj_sort_merge_cov_size #(
     logic [CHOICES-1:0] listed;
     for (int k = 0; k < LIST; k++) begin
       choice[k]  = list_before[k*JET_W+:JET_W];
-      offered[k] = choice[k][`SFJ_JET_VALID];
+      offered[k] = choice[k][0];
     end
     for (int k = 0; k < SLOTS; k++) begin
       choice[LIST+k] = group_before[k*JET_W+:JET_W];
@@ -283,71 +307,108 @@ module sfj_sort_merge_cov_size #(
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) pair_out |-> tie_order_kept);
 
   c_tie_list :
-  cover property (@(posedge clk) disable iff (!rst_n) group_out && tie_with_list);
+  cover property (@(posedge clk) disable iff (!rst_n || !COUNTED) group_out && tie_with_list);
 
   c_tie_group_row :
-  cover property (@(posedge clk) disable iff (!rst_n) s_tok[`SFJ_TOK_GVALID] && tie_in_group_row);
+  cover property (@(posedge clk) disable iff (!rst_n || !COUNTED)
+      s_tok[`SFJ_TOK_GVALID] && tie_in_group_row);
 
   c_tie_group_column :
-  cover property (@(posedge clk) disable iff (!rst_n) s_tok[`SFJ_TOK_GVALID] && tie_in_group_column);
+  cover property (@(posedge clk) disable iff (!rst_n || !COUNTED)
+      s_tok[`SFJ_TOK_GVALID] && tie_in_group_column);
 
 endmodule
 
-module sfj_sort_merge_cov (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic [                      `SFJ_TOK_W-1:0] s_tok,
-    input logic [`SFJ_SIZES*`SFJ_SLOTS*`SFJ_JET_W-1:0] s_jet,
-    input logic [                      `SFJ_TOK_W-1:0] m_tok,
-    input logic [ `SFJ_SIZES*`SFJ_LIST*`SFJ_JET_W-1:0] m_list
+module sfj_sort_merge_cov #(
+    parameter int LISTS  = `SFJ_SIZES,
+    parameter int REC_W  = `SFJ_JET_W,
+    parameter int ET_LSB = `SFJ_JET_W - `SFJ_JET_ET_W,
+    parameter int ET_W   = `SFJ_JET_ET_W
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic [            `SFJ_TOK_W-1:0] s_tok,
+    input logic [LISTS*`SFJ_SLOTS*REC_W-1:0] s_jet,
+    input logic [            `SFJ_TOK_W-1:0] m_tok,
+    input logic [ LISTS*`SFJ_LIST*REC_W-1:0] m_list
 );
 
-  localparam int JETS = `SFJ_SLOTS * `SFJ_JET_W;
-  localparam int LIST = `SFJ_LIST * `SFJ_JET_W;
+  localparam int JETS = `SFJ_SLOTS * REC_W;
+  localparam int LIST = `SFJ_LIST * REC_W;
+  localparam bit COUNTED = (LISTS == `SFJ_SIZES) && (REC_W == `SFJ_JET_W) &&
+      (ET_LSB == `SFJ_JET_W - `SFJ_JET_ET_W);
+
+  // Give a cluster sort's lists to the first two instances, the third none
+  // Their tie order is still asserted, and their cover points stay clear.
+  logic [`SFJ_SIZES*JETS-1:0] all_jet;
+  logic [`SFJ_SIZES*LIST-1:0] all_list;
+  assign all_jet  = (`SFJ_SIZES * JETS)'(s_jet);
+  assign all_list = (`SFJ_SIZES * LIST)'(m_list);
 
   sfj_sort_merge_cov_size #(
-      .SIZE(0)
+      .SIZE   (0),
+      .COUNTED(COUNTED),
+      .REC_W  (REC_W),
+      .ET_LSB (ET_LSB),
+      .ET_W   (ET_W)
   ) u_5x5 (
       .clk   (clk),
       .rst_n (rst_n),
       .s_tok (s_tok),
-      .s_jet (s_jet[0*JETS+:JETS]),
+      .s_jet (all_jet[0*JETS+:JETS]),
       .m_tok (m_tok),
-      .m_list(m_list[0*LIST+:LIST])
+      .m_list(all_list[0*LIST+:LIST])
   );
 
   sfj_sort_merge_cov_size #(
-      .SIZE(1)
+      .SIZE   (1),
+      .COUNTED(COUNTED),
+      .REC_W  (REC_W),
+      .ET_LSB (ET_LSB),
+      .ET_W   (ET_W)
   ) u_7x7 (
       .clk   (clk),
       .rst_n (rst_n),
       .s_tok (s_tok),
-      .s_jet (s_jet[1*JETS+:JETS]),
+      .s_jet (all_jet[1*JETS+:JETS]),
       .m_tok (m_tok),
-      .m_list(m_list[1*LIST+:LIST])
+      .m_list(all_list[1*LIST+:LIST])
   );
 
   sfj_sort_merge_cov_size #(
-      .SIZE(2)
+      .SIZE   (2),
+      .COUNTED(COUNTED),
+      .REC_W  (REC_W),
+      .ET_LSB (ET_LSB),
+      .ET_W   (ET_W)
   ) u_9x9 (
       .clk   (clk),
       .rst_n (rst_n),
       .s_tok (s_tok),
-      .s_jet (s_jet[2*JETS+:JETS]),
+      .s_jet (all_jet[2*JETS+:JETS]),
       .m_tok (m_tok),
-      .m_list(m_list[2*LIST+:LIST])
+      .m_list(all_list[2*LIST+:LIST])
   );
 
 endmodule
 
-bind sfj_sort_compact sfj_sort_compact_cov u_sfj_sort_compact_cov (
+bind sfj_sort_compact sfj_sort_compact_cov #(
+    .LISTS    (LISTS),
+    .POSITIONS(POSITIONS),
+    .BOUND    (BOUND)
+) u_sfj_sort_compact_cov (
     .clk   (clk),
     .rst_n (rst_n),
     .s_tok (s_tok),
     .s_cand(s_cand)
 );
 
-bind sfj_sort_merge sfj_sort_merge_cov u_sfj_sort_merge_cov (
+bind sfj_sort_merge sfj_sort_merge_cov #(
+    .LISTS (LISTS),
+    .REC_W (REC_W),
+    .ET_LSB(ET_LSB),
+    .ET_W  (ET_W)
+) u_sfj_sort_merge_cov (
     .clk   (clk),
     .rst_n (rst_n),
     .s_tok (s_tok),

@@ -1,15 +1,20 @@
 // Sort unit proof properties
 `include "sfj_defs.vh"
 
-module sfj_sort_compact_proof_chk (
-    input logic                                             clk,
-    input logic                                             rst_n,
-    input logic [                           `SFJ_TOK_W-1:0] s_tok,
-    input logic [           `SFJ_SIZES*`SFJ_GROUP_CORE-1:0] s_cand,
-    input logic [`SFJ_SIZES*`SFJ_GROUP_CORE*`SFJ_SUM_W-1:0] s_sum,
-    input logic [           `SFJ_SIZES*`SFJ_GROUP_CORE-1:0] s_hsat,
-    input logic [           `SFJ_SIZES*`SFJ_GROUP_CORE-1:0] s_hbad,
-    input logic [      `SFJ_SIZES*`SFJ_SLOTS*`SFJ_CS_W-1:0] m_slot
+module sfj_sort_compact_proof_chk #(
+    parameter int LISTS     = `SFJ_SIZES,
+    parameter int POSITIONS = `SFJ_GROUP_CORE,
+    parameter int REC_W     = `SFJ_CS_W,
+    parameter int ET_LSB    = `SFJ_CS_W - `SFJ_SUM_W
+) (
+    input logic                                                       clk,
+    input logic                                                       rst_n,
+    input logic [                                     `SFJ_TOK_W-1:0] s_tok,
+    input logic [                                LISTS*POSITIONS-1:0] s_cand,
+    input logic [LISTS*POSITIONS*(REC_W-3-`SFJ_COL_W-`SFJ_ROW_W)-1:0] s_sum,
+    input logic [                                LISTS*POSITIONS-1:0] s_hsat,
+    input logic [                                LISTS*POSITIONS-1:0] s_hbad,
+    input logic [                         LISTS*`SFJ_SLOTS*REC_W-1:0] m_slot
 );
 
   // Hold off checks in the last clock of a reset
@@ -18,12 +23,16 @@ module sfj_sort_compact_proof_chk (
   logic rst_n_past;
   always_ff @(posedge clk) rst_n_past <= rst_n;
 
-  localparam int SIZES = `SFJ_SIZES;
-  localparam int CORE = `SFJ_GROUP_CORE;
+  localparam int SIZES = LISTS;
+  localparam int CORE = POSITIONS;
   localparam int CORE_COLS = `SFJ_CORE_COLS;
   localparam int SLOTS = `SFJ_SLOTS;
-  localparam int CS_W = `SFJ_CS_W;
-  localparam int SUM_W = `SFJ_SUM_W;
+  localparam int CS_W = REC_W;
+  localparam int SUM_W = REC_W - 3 - `SFJ_COL_W - `SFJ_ROW_W;
+  localparam int ROW_LSB = ET_LSB - `SFJ_ROW_W;
+  localparam int COL_LSB = ROW_LSB - `SFJ_COL_W;
+  localparam int FLAG_W = COL_LSB - 3;
+  localparam int POSITION_W = $clog2(POSITIONS);
 
   localparam int LAG = `SFJ_LAT_COMPACT;
 
@@ -65,15 +74,20 @@ module sfj_sort_compact_proof_chk (
   wire warm_done = warm == 2'(LAG);
 
   // Build the expected record of a position
+  // The value of a position is the ET over the flags that sit between the
+  // bad bit and the column.
   function automatic logic [CS_W-1:0] expected_record(input int size, input int position);
-    logic [CS_W-1:0] record;
+    logic [ CS_W-1:0] record;
+    logic [SUM_W-1:0] value;
+    value = sum_qq[(size*CORE+position)*SUM_W+:SUM_W];
     record = '0;
-    record[`SFJ_CS_VALID] = 1'b1;
-    record[`SFJ_CS_SAT] = hsat_qq[size*CORE+position];
-    record[`SFJ_CS_BAD] = hbad_qq[size*CORE+position];
-    record[`SFJ_CS_COL] = 5'(`SFJ_CORE_FIRST + position % CORE_COLS);
-    record[`SFJ_CS_ROW] = 6'(group_qq * 4 + position / CORE_COLS);
-    record[`SFJ_CS_SUM] = sum_qq[(size*CORE+position)*SUM_W+:SUM_W];
+    record[0] = 1'b1;
+    record[1] = hsat_qq[size*CORE+position];
+    record[2] = hbad_qq[size*CORE+position];
+    for (int i = 0; i < FLAG_W; i++) record[3+i] = value[i];
+    record[COL_LSB+:`SFJ_COL_W]  = 5'(`SFJ_CORE_FIRST + position % CORE_COLS);
+    record[ROW_LSB+:`SFJ_ROW_W]  = 6'(group_qq * (CORE / CORE_COLS) + position / CORE_COLS);
+    record[ET_LSB+:SUM_W-FLAG_W] = value[SUM_W-1:FLAG_W];
     return record;
   endfunction
 
@@ -84,35 +98,37 @@ module sfj_sort_compact_proof_chk (
   for (genvar s = 0; s < SIZES; s++) begin : g_size
     wire [CORE-1:0] cand = cand_qq[s*CORE+:CORE];
     wire [SLOTS*CS_W-1:0] slot = m_slot[s*SLOTS*CS_W+:SLOTS*CS_W];
-    logic [SLOTS*6-1:0] slot_position;
+    logic [SLOTS*POSITION_W-1:0] slot_position;
 
     for (genvar k = 0; k < SLOTS; k++) begin : g_slot
       wire [CS_W-1:0] record = slot[k*CS_W+:CS_W];
-      wire [5:0] row = record[`SFJ_CS_ROW];
-      wire [4:0] col = record[`SFJ_CS_COL];
+      wire [5:0] row = record[ROW_LSB+:`SFJ_ROW_W];
+      wire [4:0] col = record[COL_LSB+:`SFJ_COL_W];
       wire [4:0] core_col = col - 5'(`SFJ_CORE_FIRST);
-      wire [5:0] position = {row[1:0], core_col[3:0]};
-      wire in_group = (row[5:2] == group_qq) && (col >= 5'(`SFJ_CORE_FIRST)) &&
-          (col <= 5'(`SFJ_CORE_LAST));
+      wire [5:0] row_start = 6'(group_qq * (CORE / CORE_COLS));
+      wire [5:0] row_in_group = row - row_start;
+      wire [POSITION_W-1:0] position = POSITION_W'(row_in_group * CORE_COLS + core_col);
+      wire in_group = (row >= row_start) && (row_in_group < 6'(CORE / CORE_COLS)) &&
+          (col >= 5'(`SFJ_CORE_FIRST)) && (col <= 5'(`SFJ_CORE_LAST));
       wire [CS_W-1:0] expected = expected_record(s, int'(position));
-      assign slot_position[k*6+:6] = position;
+      assign slot_position[k*POSITION_W+:POSITION_W] = position;
 
       a_proof_record :
       assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-          warm_done && record[`SFJ_CS_VALID] |->
+          warm_done && record[0] |->
           in_group && cand[position] && (record == expected));
 
       a_proof_empty_zero :
       assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-          warm_done && !record[`SFJ_CS_VALID] |-> (record == '0));
+          warm_done && !record[0] |-> (record == '0));
 
       if (k > 0) begin : g_order
         wire [CS_W-1:0] previous = slot[(k-1)*CS_W+:CS_W];
 
         a_proof_raster_order :
         assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-            warm_done && record[`SFJ_CS_VALID] |->
-            previous[`SFJ_CS_VALID] && (slot_position[(k-1)*6+:6] < position));
+            warm_done && record[0] |->
+            previous[0] && (slot_position[(k-1)*POSITION_W+:POSITION_W] < position));
       end
     end
 
@@ -122,7 +138,7 @@ module sfj_sort_compact_proof_chk (
       always_comb begin
         found = 1'b0;
         for (int k = 0; k < SLOTS; k++) begin
-          found |= slot[k*CS_W+`SFJ_CS_VALID] && (slot_position[k*6+:6] == 6'(p));
+          found |= slot[k*CS_W] && (slot_position[k*POSITION_W+:POSITION_W] == POSITION_W'(p));
         end
       end
 
@@ -139,14 +155,17 @@ module sfj_sort_bitonic_level_proof_chk #(
     parameter int IN_COUNT    = 16,
     parameter int OUT_COUNT   = 16,
     parameter int KEEP_SLOT   = 1,
-    parameter int CLEAR_EMPTY = 0
+    parameter int CLEAR_EMPTY = 0,
+    parameter int REC_W       = `SFJ_JET_W,
+    parameter int ET_LSB      = `SFJ_JET_W - `SFJ_JET_ET_W,
+    parameter int ET_W        = `SFJ_JET_ET_W
 ) (
-    input logic                                                        clk,
-    input logic [           IN_COUNT*(`SFJ_JET_W+`SFJ_SLOT_IDX_W)-1:0] s_entry,
-    input logic [OUT_COUNT*(`SFJ_JET_W+KEEP_SLOT*`SFJ_SLOT_IDX_W)-1:0] m_entry
+    input logic                                                   clk,
+    input logic [           IN_COUNT*(REC_W+`SFJ_SLOT_IDX_W)-1:0] s_entry,
+    input logic [OUT_COUNT*(REC_W+KEEP_SLOT*`SFJ_SLOT_IDX_W)-1:0] m_entry
 );
 
-  localparam int JET_W = `SFJ_JET_W;
+  localparam int JET_W = REC_W;
   localparam int SLOT_W = `SFJ_SLOT_IDX_W;
   localparam int ENTRY_W = JET_W + SLOT_W;
   localparam int OUT_W = JET_W + KEEP_SLOT * SLOT_W;
@@ -157,14 +176,14 @@ module sfj_sort_bitonic_level_proof_chk #(
     logic [JET_W-1:0] second_jet;
     first_jet  = first[SLOT_W+:JET_W];
     second_jet = second[SLOT_W+:JET_W];
-    return {first_jet[`SFJ_JET_VALID], first_jet[`SFJ_JET_ETF], first[SLOT_W-1:0]} >=
-        {second_jet[`SFJ_JET_VALID], second_jet[`SFJ_JET_ETF], second[SLOT_W-1:0]};
+    return {first_jet[0], first_jet[ET_LSB+:ET_W], first[SLOT_W-1:0]} >=
+        {second_jet[0], second_jet[ET_LSB+:ET_W], second[SLOT_W-1:0]};
   endfunction
 
   function automatic logic [OUT_W-1:0] leave(input logic [ENTRY_W-1:0] entry);
     logic [JET_W-1:0] jet;
     jet = entry[SLOT_W+:JET_W];
-    if ((CLEAR_EMPTY != 0) && !jet[`SFJ_JET_VALID]) jet = '0;
+    if ((CLEAR_EMPTY != 0) && !jet[0]) jet = '0;
     return (KEEP_SLOT != 0) ? OUT_W'({jet, entry[SLOT_W-1:0]}) : OUT_W'(jet);
   endfunction
 
@@ -203,23 +222,28 @@ module sfj_sort_bitonic_level_proof_chk #(
 
 endmodule
 
-module sfj_sort_merge_proof_chk (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic [                      `SFJ_TOK_W-1:0] s_tok,
-    input logic [`SFJ_SIZES*`SFJ_SLOTS*`SFJ_JET_W-1:0] s_jet,
-    input logic [ `SFJ_SIZES*`SFJ_LIST*`SFJ_JET_W-1:0] m_list
+module sfj_sort_merge_proof_chk #(
+    parameter int LISTS  = `SFJ_SIZES,
+    parameter int REC_W  = `SFJ_JET_W,
+    parameter int ET_LSB = `SFJ_JET_W - `SFJ_JET_ET_W,
+    parameter int ET_W   = `SFJ_JET_ET_W
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic [            `SFJ_TOK_W-1:0] s_tok,
+    input logic [LISTS*`SFJ_SLOTS*REC_W-1:0] s_jet,
+    input logic [ LISTS*`SFJ_LIST*REC_W-1:0] m_list
 );
 
   // Hold off checks in the last clock of a reset
   logic rst_n_past;
   always_ff @(posedge clk) rst_n_past <= rst_n;
 
-  localparam int SIZES = `SFJ_SIZES;
+  localparam int SIZES = LISTS;
   localparam int SLOTS = `SFJ_SLOTS;
   localparam int LIST = `SFJ_LIST;
-  localparam int JET_W = `SFJ_JET_W;
-  localparam int KEY_W = 1 + `SFJ_JET_ET_W;
+  localparam int JET_W = REC_W;
+  localparam int KEY_W = 1 + ET_W;
   localparam int LAG = `SFJ_LAT_BITONIC + `SFJ_LAT_MERGE;
   localparam int ENTRIES = LIST + SLOTS;
   localparam int RANK_W = 5;
@@ -228,7 +252,7 @@ module sfj_sort_merge_proof_chk (
   wire restart = s_tok[`SFJ_TOK_GROUP] == 4'd0;
 
   function automatic logic [KEY_W-1:0] key_of(input logic [JET_W-1:0] jet);
-    return {jet[`SFJ_JET_VALID], jet[`SFJ_JET_ETF]};
+    return {jet[0], jet[ET_LSB+:ET_W]};
   endfunction
 
   // Take the best of the held list and the raw group
@@ -242,7 +266,7 @@ module sfj_sort_merge_proof_chk (
     best_of = '0;
     for (int i = 0; i < ENTRIES; i++) begin
       jet = (i < LIST) ? held[i*JET_W+:JET_W] : group[(i-LIST)*JET_W+:JET_W];
-      entry[i*JET_W+:JET_W] = jet[`SFJ_JET_VALID] ? jet : '0;
+      entry[i*JET_W+:JET_W] = jet[0] ? jet : '0;
     end
     for (int i = 0; i < ENTRIES; i++) begin
       rank = '0;
@@ -304,7 +328,7 @@ module sfj_sort_merge_proof_chk (
 
       a_proof_empty_zero :
       assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-          ready_line[LAG-1] |-> jet[`SFJ_JET_VALID] || (jet == '0));
+          ready_line[LAG-1] |-> jet[0] || (jet == '0));
 
       if (p > 0) begin : g_next
         a_proof_sorted :
@@ -319,7 +343,12 @@ module sfj_sort_merge_proof_chk (
 
 endmodule
 
-bind sfj_sort_compact sfj_sort_compact_proof_chk u_sfj_sort_compact_proof_chk (
+bind sfj_sort_compact sfj_sort_compact_proof_chk #(
+    .LISTS    (LISTS),
+    .POSITIONS(POSITIONS),
+    .REC_W    (REC_W),
+    .ET_LSB   (ET_LSB)
+) u_sfj_sort_compact_proof_chk (
     .clk   (clk),
     .rst_n (rst_n),
     .s_tok (s_tok),
@@ -336,14 +365,22 @@ bind sfj_sort_bitonic_level sfj_sort_bitonic_level_proof_chk #(
     .IN_COUNT   (IN_COUNT),
     .OUT_COUNT  (OUT_COUNT),
     .KEEP_SLOT  (KEEP_SLOT),
-    .CLEAR_EMPTY(CLEAR_EMPTY)
+    .CLEAR_EMPTY(CLEAR_EMPTY),
+    .REC_W      (REC_W),
+    .ET_LSB     (ET_LSB),
+    .ET_W       (ET_W)
 ) u_sfj_sort_bitonic_level_proof_chk (
     .clk    (clk),
     .s_entry(s_entry),
     .m_entry(m_entry)
 );
 
-bind sfj_sort_merge sfj_sort_merge_proof_chk u_sfj_sort_merge_proof_chk (
+bind sfj_sort_merge sfj_sort_merge_proof_chk #(
+    .LISTS (LISTS),
+    .REC_W (REC_W),
+    .ET_LSB(ET_LSB),
+    .ET_W  (ET_W)
+) u_sfj_sort_merge_proof_chk (
     .clk   (clk),
     .rst_n (rst_n),
     .s_tok (s_tok),
