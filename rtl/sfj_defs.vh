@@ -149,6 +149,8 @@
 `define SFJ_LAT_MERGE 2
 `define SFJ_LAT_CLU_WIN 3
 `define SFJ_LAT_CLU_MAX 2
+// The cluster sort is the compactor, sorter and merge of the jet lists
+`define SFJ_LAT_CLU_SORT (`SFJ_LAT_COMPACT + `SFJ_LAT_BITONIC + `SFJ_LAT_MERGE)
 
 // Missing HT
 `define SFJ_MHT_COEF_W 12
