@@ -4,7 +4,7 @@
 
 /* Control and status */
 #define SFJ_ID_OFFSET                   0x0000u
-#define SFJ_ID_RESET                    0x53464A03u
+#define SFJ_ID_RESET                    0x53464A04u
 
 #define SFJ_CTRL_OFFSET                 0x0004u
 #define SFJ_CTRL_RESET                  0x00000000u
@@ -132,11 +132,60 @@
 #define SFJ_MHT_COEF_MASK               0x00000FFFu
 #define SFJ_MHT_COEF_FRAC_BITS          10u
 
-/* Lane counters */
-#define SFJ_LANES                       28u
+/* Cluster path: layer noise thresholds and cluster thresholds */
+#define SFJ_NOISE_EM_OFFSET             0x00A0u
+#define SFJ_NOISE_EM_RESET              0x00000000u
+#define SFJ_NOISE_EM_THR_SHIFT          0u
+#define SFJ_NOISE_EM_THR_MASK           0x000003FFu
+
+#define SFJ_NOISE_HAD_OFFSET            0x00A4u
+#define SFJ_NOISE_HAD_RESET             0x00000000u
+#define SFJ_NOISE_HAD_THR_SHIFT         0u
+#define SFJ_NOISE_HAD_THR_MASK          0x000003FFu
+
+#define SFJ_ROI_THR_OFFSET              0x00A8u
+#define SFJ_ROI_THR_RESET               0x0000000Au
+#define SFJ_ROI_THR_THR_SHIFT           0u
+#define SFJ_ROI_THR_THR_MASK            0x00001FFFu
+
+#define SFJ_EG_THR_OFFSET               0x00ACu
+#define SFJ_EG_THR_RESET                0x0000000Au
+#define SFJ_EG_THR_THR_SHIFT            0u
+#define SFJ_EG_THR_THR_MASK             0x000007FFu
+
+#define SFJ_EG_HAD_VETO_OFFSET          0x00B0u
+#define SFJ_EG_HAD_VETO_RESET           0x00000FFFu
+#define SFJ_EG_HAD_VETO_THR_SHIFT       0u
+#define SFJ_EG_HAD_VETO_THR_MASK        0x00000FFFu
+
+#define SFJ_EG_EM_ISO_OFFSET            0x00B4u
+#define SFJ_EG_EM_ISO_RESET             0x00000000u
+#define SFJ_EG_EM_ISO_THR_SHIFT         0u
+#define SFJ_EG_EM_ISO_THR_MASK          0x00003FFFu
+
+#define SFJ_EG_HAD_ISO_OFFSET           0x00B8u
+#define SFJ_EG_HAD_ISO_RESET            0x00000000u
+#define SFJ_EG_HAD_ISO_THR_SHIFT        0u
+#define SFJ_EG_HAD_ISO_THR_MASK         0x00003FFFu
+
+#define SFJ_TAU_THR_OFFSET              0x00BCu
+#define SFJ_TAU_THR_RESET               0x0000000Au
+#define SFJ_TAU_THR_THR_SHIFT           0u
+#define SFJ_TAU_THR_THR_MASK            0x00001FFFu
+
+#define SFJ_TAU_EM_ISO_OFFSET           0x00C0u
+#define SFJ_TAU_EM_ISO_RESET            0x00000000u
+#define SFJ_TAU_EM_ISO_THR_SHIFT        0u
+#define SFJ_TAU_EM_ISO_THR_MASK         0x00003FFFu
+
+/* Lane counters, EM lane of column c is lane c, hadronic lane 28 + c */
+#define SFJ_LANES                       56u
+#define SFJ_LAYER_LANES                 28u
+#define SFJ_EM_LANE(column)             (column)
+#define SFJ_HAD_LANE(column)            (28u + (column))
 #define SFJ_MISS_CNT_OFFSET(i)          (0x0800u + 4u * (i))
-#define SFJ_MISM_CNT_OFFSET(i)          (0x0880u + 4u * (i))
-#define SFJ_CRC_CNT_OFFSET(i)           (0x0900u + 4u * (i))
+#define SFJ_MISM_CNT_OFFSET(i)          (0x0900u + 4u * (i))
+#define SFJ_CRC_CNT_OFFSET(i)           (0x0A00u + 4u * (i))
 #define SFJ_LANE_CNT_RESET              0x00000000u
 #define SFJ_LANE_CNT_COUNT_SHIFT        0u
 #define SFJ_LANE_CNT_COUNT_MASK         0x0000FFFFu
@@ -145,7 +194,7 @@
 #define SFJ_SPY_SLOTS                   8u
 #define SFJ_SPY_BEATS                   12u
 
-#define SFJ_SPY_CTRL_OFFSET             0x0A00u
+#define SFJ_SPY_CTRL_OFFSET             0x0C00u
 #define SFJ_SPY_CTRL_RESET              0x00000000u
 #define SFJ_SPY_CTRL_TRIG_XNUM_EN_SHIFT 0u
 #define SFJ_SPY_CTRL_TRIG_XNUM_EN_MASK  0x00000001u
@@ -156,7 +205,7 @@
 #define SFJ_SPY_CTRL_TRIG_XNUM_SHIFT    16u
 #define SFJ_SPY_CTRL_TRIG_XNUM_MASK     0x0FFF0000u
 
-#define SFJ_SPY_CMD_OFFSET              0x0A04u
+#define SFJ_SPY_CMD_OFFSET              0x0C04u
 #define SFJ_SPY_CMD_RESET               0x00000000u
 #define SFJ_SPY_CMD_ARM_SHIFT           0u
 #define SFJ_SPY_CMD_ARM_MASK            0x00000001u
@@ -165,7 +214,7 @@
 #define SFJ_SPY_CMD_PLAY_SHIFT          2u
 #define SFJ_SPY_CMD_PLAY_MASK           0x00000004u
 
-#define SFJ_SPY_STATUS_OFFSET           0x0A08u
+#define SFJ_SPY_STATUS_OFFSET           0x0C08u
 #define SFJ_SPY_STATUS_RESET            0x00000000u
 #define SFJ_SPY_STATUS_STATE_SHIFT      0u
 #define SFJ_SPY_STATUS_STATE_MASK       0x00000003u
@@ -182,7 +231,7 @@
 #define SFJ_SPY_STATUS_TRIG_XNUM_SHIFT  16u
 #define SFJ_SPY_STATUS_TRIG_XNUM_MASK   0x0FFF0000u
 
-#define SFJ_SPY_PLAY_OFFSET             0x0A0Cu
+#define SFJ_SPY_PLAY_OFFSET             0x0C0Cu
 #define SFJ_SPY_PLAY_RESET              0x00000000u
 #define SFJ_SPY_PLAY_FIRST_SLOT_SHIFT   0u
 #define SFJ_SPY_PLAY_FIRST_SLOT_MASK    0x00000007u
@@ -191,7 +240,7 @@
 #define SFJ_SPY_PLAY_START_XNUM_SHIFT   16u
 #define SFJ_SPY_PLAY_START_XNUM_MASK    0x0FFF0000u
 
-#define SFJ_SPY_TAG_OFFSET(i)           (0x0A10u + 4u * (i))
+#define SFJ_SPY_TAG_OFFSET(i)           (0x0C10u + 4u * (i))
 #define SFJ_SPY_TAG_RESET               0x00000000u
 #define SFJ_SPY_TAG_XNUM_SHIFT          0u
 #define SFJ_SPY_TAG_XNUM_MASK           0x00000FFFu
@@ -200,11 +249,15 @@
 #define SFJ_SPY_TAG_OUT_VALID_SHIFT     17u
 #define SFJ_SPY_TAG_OUT_VALID_MASK      0x00020000u
 
-/* Word w of row 12 i + k, for slot i and beat k */
+/* Word w of row 12 i + k, for slot i and beat k. An input row holds the
+   aligned beat of all 56 lanes, an output row the jet frame beat in words
+   0 to 7 and the cluster frame beat in words 8 to 15. */
 #define SFJ_SPY_ROW(i, k)               (12u * (i) + (k))
-#define SFJ_SPY_IN_WORDS                42u
-#define SFJ_SPY_IN_OFFSET(row, w)       (0x8000u + 256u * (row) + 4u * (w))
-#define SFJ_SPY_OUT_WORDS               8u
-#define SFJ_SPY_OUT_OFFSET(row, w)      (0xE000u + 32u * (row) + 4u * (w))
+#define SFJ_SPY_IN_WORDS                84u
+#define SFJ_SPY_IN_OFFSET(row, w)       (0x2000u + 512u * (row) + 4u * (w))
+#define SFJ_SPY_OUT_WORDS               16u
+#define SFJ_SPY_OUT_JET_WORD0           0u
+#define SFJ_SPY_OUT_CLU_WORD0           8u
+#define SFJ_SPY_OUT_OFFSET(row, w)      (0xE000u + 64u * (row) + 4u * (w))
 
 #endif

@@ -29,6 +29,15 @@ module sfj_csr (
     output wire [           `SFJ_MHT_TABLE_W-1:0] m_cfg_mht_cos,
     output wire [           `SFJ_MHT_TABLE_W-1:0] m_cfg_mht_sin,
     output wire [             `SFJ_HEIGHTS_W-1:0] m_cfg_height,
+    output wire [                  `SFJ_ET_W-1:0] m_cfg_noise_em,
+    output wire [                  `SFJ_ET_W-1:0] m_cfg_noise_had,
+    output wire [             `SFJ_CLU_ROI_W-1:0] m_cfg_roi_thr,
+    output wire [              `SFJ_EG_THR_W-1:0] m_cfg_eg_thr,
+    output wire [         `SFJ_EG_HAD_VETO_W-1:0] m_cfg_eg_had_veto,
+    output wire [                 `SFJ_ISO_W-1:0] m_cfg_eg_em_iso,
+    output wire [                 `SFJ_ISO_W-1:0] m_cfg_eg_had_iso,
+    output wire [              `SFJ_CLU_TC_W-1:0] m_cfg_tau_thr,
+    output wire [                 `SFJ_ISO_W-1:0] m_cfg_tau_em_iso,
     output wire                                   m_swap_req,
     output wire                                   m_resync,
     output wire                                   m_lat_clear,
@@ -55,7 +64,7 @@ module sfj_csr (
     input  wire [                `SFJ_BEAT_W-1:0] s_spy_in_data,
     input  wire                                   s_spy_in_valid,
     input  wire [                            3:0] s_spy_in_beat,
-    input  wire [                 `SFJ_OUT_W-1:0] s_spy_out_data,
+    input  wire [               2*`SFJ_OUT_W-1:0] s_spy_out_data,
     input  wire                                   s_spy_out_valid,
     input  wire [                            3:0] s_spy_out_beat,
     input  wire                                   s_spy_out_rec,
@@ -67,7 +76,7 @@ module sfj_csr (
   localparam integer ADDR_W = `SFJ_APB_ADDR_W;
   localparam integer WORD_ADDR_W = ADDR_W - 2;
   localparam integer XNUM_W = `SFJ_XNUM_W;
-  localparam [31:0] ID_VALUE = 32'h53464A03;
+  localparam [31:0] ID_VALUE = 32'h53464A04;
 
   // Word addresses of the control block
   localparam [WORD_ADDR_W-1:0] ADDR_ID = 14'h0000;
@@ -318,28 +327,37 @@ module sfj_csr (
   end
 
   sfj_csr_cfg u_cfg (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_word_addr  (cfg_addr_reg),
-      .s_write      (access_write_reg),
-      .s_write_apply(write_apply),
-      .s_wdata      (wdata_reg),
-      .s_wmask      (write_mask),
-      .s_swap_busy  (s_swap_busy),
-      .m_hit        (cfg_hit),
-      .m_refuse     (cfg_refuse),
-      .m_rdata      (cfg_rdata),
-      .m_cfg_noise  (m_cfg_noise),
-      .m_cfg_cap    (m_cfg_cap),
-      .m_cfg_seed   (m_cfg_seed),
-      .m_cfg_sum_thr(m_cfg_sum_thr),
-      .m_cfg_cnt_thr(m_cfg_cnt_thr),
-      .m_cfg_edge   (m_cfg_edge),
-      .m_cfg_mask   (m_cfg_mask),
-      .m_cfg_coef   (m_cfg_coef),
-      .m_cfg_mht_cos(m_cfg_mht_cos),
-      .m_cfg_mht_sin(m_cfg_mht_sin),
-      .m_cfg_height (m_cfg_height)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_word_addr      (cfg_addr_reg),
+      .s_write          (access_write_reg),
+      .s_write_apply    (write_apply),
+      .s_wdata          (wdata_reg),
+      .s_wmask          (write_mask),
+      .s_swap_busy      (s_swap_busy),
+      .m_hit            (cfg_hit),
+      .m_refuse         (cfg_refuse),
+      .m_rdata          (cfg_rdata),
+      .m_cfg_noise      (m_cfg_noise),
+      .m_cfg_cap        (m_cfg_cap),
+      .m_cfg_seed       (m_cfg_seed),
+      .m_cfg_sum_thr    (m_cfg_sum_thr),
+      .m_cfg_cnt_thr    (m_cfg_cnt_thr),
+      .m_cfg_edge       (m_cfg_edge),
+      .m_cfg_mask       (m_cfg_mask),
+      .m_cfg_coef       (m_cfg_coef),
+      .m_cfg_mht_cos    (m_cfg_mht_cos),
+      .m_cfg_mht_sin    (m_cfg_mht_sin),
+      .m_cfg_height     (m_cfg_height),
+      .m_cfg_noise_em   (m_cfg_noise_em),
+      .m_cfg_noise_had  (m_cfg_noise_had),
+      .m_cfg_roi_thr    (m_cfg_roi_thr),
+      .m_cfg_eg_thr     (m_cfg_eg_thr),
+      .m_cfg_eg_had_veto(m_cfg_eg_had_veto),
+      .m_cfg_eg_em_iso  (m_cfg_eg_em_iso),
+      .m_cfg_eg_had_iso (m_cfg_eg_had_iso),
+      .m_cfg_tau_thr    (m_cfg_tau_thr),
+      .m_cfg_tau_em_iso (m_cfg_tau_em_iso)
   );
 
   sfj_csr_cnt u_cnt (

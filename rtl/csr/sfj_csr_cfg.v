@@ -23,7 +23,16 @@ module sfj_csr_cfg (
     output wire [     `SFJ_COEFS*`SFJ_COEF_W-1:0] m_cfg_coef,
     output wire [           `SFJ_MHT_TABLE_W-1:0] m_cfg_mht_cos,
     output wire [           `SFJ_MHT_TABLE_W-1:0] m_cfg_mht_sin,
-    output wire [             `SFJ_HEIGHTS_W-1:0] m_cfg_height
+    output wire [             `SFJ_HEIGHTS_W-1:0] m_cfg_height,
+    output wire [                  `SFJ_ET_W-1:0] m_cfg_noise_em,
+    output wire [                  `SFJ_ET_W-1:0] m_cfg_noise_had,
+    output wire [             `SFJ_CLU_ROI_W-1:0] m_cfg_roi_thr,
+    output wire [              `SFJ_EG_THR_W-1:0] m_cfg_eg_thr,
+    output wire [         `SFJ_EG_HAD_VETO_W-1:0] m_cfg_eg_had_veto,
+    output wire [                 `SFJ_ISO_W-1:0] m_cfg_eg_em_iso,
+    output wire [                 `SFJ_ISO_W-1:0] m_cfg_eg_had_iso,
+    output wire [              `SFJ_CLU_TC_W-1:0] m_cfg_tau_thr,
+    output wire [                 `SFJ_ISO_W-1:0] m_cfg_tau_em_iso
 );
 
   localparam integer WORD_ADDR_W = `SFJ_APB_ADDR_W - 2;
@@ -49,6 +58,43 @@ module sfj_csr_cfg (
   localparam integer HEIGHT_FIELD_W = 4;
   localparam [HEIGHT_FIELD_W-1:0] HEIGHT_MAX = `SFJ_HEIGHT_MAX;
 
+  // Cluster path registers from ADDR_CLU on: NOISE_EM, NOISE_HAD, ROI_THR,
+  // EG_THR, EG_HAD_VETO, EG_EM_ISO, EG_HAD_ISO, TAU_THR, TAU_EM_ISO
+  localparam integer CLUS = 9;
+  localparam integer CLU_SLOT_W = 14;
+
+  // Width and reset value of a cluster path register
+  function automatic integer clu_width;
+    input integer clu_index;
+    begin
+      case (clu_index)
+        0, 1:    clu_width = `SFJ_ET_W;
+        2:       clu_width = `SFJ_CLU_ROI_W;
+        3:       clu_width = `SFJ_EG_THR_W;
+        4:       clu_width = `SFJ_EG_HAD_VETO_W;
+        7:       clu_width = `SFJ_CLU_TC_W;
+        default: clu_width = `SFJ_ISO_W;
+      endcase
+    end
+  endfunction
+
+  function automatic [CLU_SLOT_W-1:0] clu_reset;
+    input integer clu_index;
+    begin
+      case (clu_index)
+        0:       clu_reset = {{(CLU_SLOT_W - `SFJ_ET_W) {1'b0}}, `SFJ_NOISE_EM_RESET};
+        1:       clu_reset = {{(CLU_SLOT_W - `SFJ_ET_W) {1'b0}}, `SFJ_NOISE_HAD_RESET};
+        2:       clu_reset = {{(CLU_SLOT_W - `SFJ_CLU_ROI_W) {1'b0}}, `SFJ_ROI_THR_RESET};
+        3:       clu_reset = {{(CLU_SLOT_W - `SFJ_EG_THR_W) {1'b0}}, `SFJ_EG_THR_RESET};
+        4:       clu_reset = {{(CLU_SLOT_W - `SFJ_EG_HAD_VETO_W) {1'b0}}, `SFJ_EG_HAD_VETO_RESET};
+        5:       clu_reset = `SFJ_EG_EM_ISO_RESET;
+        6:       clu_reset = `SFJ_EG_HAD_ISO_RESET;
+        7:       clu_reset = {{(CLU_SLOT_W - `SFJ_CLU_TC_W) {1'b0}}, `SFJ_TAU_THR_RESET};
+        default: clu_reset = `SFJ_TAU_EM_ISO_RESET;
+      endcase
+    end
+  endfunction
+
   // Reset values
   localparam [ET_W-1:0] NOISE_RESET = 10'd0;
   localparam [ET_W-1:0] CAP_RESET = 10'd0;
@@ -66,6 +112,7 @@ module sfj_csr_cfg (
   localparam [WORD_ADDR_W-1:0] ADDR_SUM_THR = 14'h0016;
   localparam [WORD_ADDR_W-1:0] ADDR_WIN_HEIGHT = 14'h0019;
   localparam [WORD_ADDR_W-1:0] ADDR_CNT_THR = 14'h001C;
+  localparam [WORD_ADDR_W-1:0] ADDR_CLU = 14'h0028;
   localparam [WORD_ADDR_W-7:0] PAGE_EDGE = 8'h01;
   localparam [WORD_ADDR_W-7:0] PAGE_MASK = 8'h02;
   localparam [WORD_ADDR_W-9:0] PAGE_COEF = 6'h01;
@@ -82,6 +129,7 @@ module sfj_csr_cfg (
   reg [MHT_COLS*MHT_W-1:0] mht_cos_reg;
   reg [MHT_COLS*MHT_W-1:0] mht_sin_reg;
   reg [HEIGHTS_W-1:0] height_reg;
+  wire [CLUS*CLU_SLOT_W-1:0] clu_value;
 
   // Decode the pages for the hit
   wire [1:0] edge_size = s_word_addr[4:3];
@@ -108,6 +156,9 @@ module sfj_csr_cfg (
     end
     for (index = 0; index < CNT_THRS; index = index + 1) begin
       m_hit = m_hit | (s_word_addr == ADDR_CNT_THR + index[WORD_ADDR_W-1:0]);
+    end
+    for (index = 0; index < CLUS; index = index + 1) begin
+      m_hit = m_hit | (s_word_addr == ADDR_CLU + index[WORD_ADDR_W-1:0]);
     end
   end
 
@@ -170,6 +221,7 @@ module sfj_csr_cfg (
   reg [MHT_COLS-1:0] mht_cos_sel_next;
   reg [MHT_COLS-1:0] mht_sin_sel_next;
   reg height_sel_next;
+  reg [CLUS-1:0] clu_sel_next;
   integer size;
   integer number;
   always @* begin
@@ -182,6 +234,9 @@ module sfj_csr_cfg (
     end
     for (index = 0; index < CNT_THRS; index = index + 1) begin
       cnt_thr_sel_next[index] = s_word_addr == ADDR_CNT_THR + index[WORD_ADDR_W-1:0];
+    end
+    for (index = 0; index < CLUS; index = index + 1) begin
+      clu_sel_next[index] = s_word_addr == ADDR_CLU + index[WORD_ADDR_W-1:0];
     end
     for (size = 0; size < SIZES; size = size + 1) begin
       for (number = 0; number < EDGES_PER_SIZE; number = number + 1) begin
@@ -216,6 +271,7 @@ module sfj_csr_cfg (
   reg [MHT_COLS-1:0] mht_cos_sel_reg;
   reg [MHT_COLS-1:0] mht_sin_sel_reg;
   reg height_sel_reg;
+  reg [CLUS-1:0] clu_sel_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
       noise_sel_reg   <= 1'b0;
@@ -229,6 +285,7 @@ module sfj_csr_cfg (
       mht_cos_sel_reg <= {MHT_COLS{1'b0}};
       mht_sin_sel_reg <= {MHT_COLS{1'b0}};
       height_sel_reg  <= 1'b0;
+      clu_sel_reg     <= {CLUS{1'b0}};
     end else begin
       noise_sel_reg   <= noise_sel_next;
       cap_sel_reg     <= cap_sel_next;
@@ -241,6 +298,7 @@ module sfj_csr_cfg (
       mht_cos_sel_reg <= mht_cos_sel_next;
       mht_sin_sel_reg <= mht_sin_sel_next;
       height_sel_reg  <= height_sel_next;
+      clu_sel_reg     <= clu_sel_next;
     end
   end
 
@@ -289,6 +347,11 @@ module sfj_csr_cfg (
     m_rdata = m_rdata | ({32{mht_hit}} & {{(32 - MHT_W) {1'b0}}, mht_word});
     m_rdata = m_rdata |
               ({32{height_sel_next}} & {{(32 - SIZES * HEIGHT_FIELD_W) {1'b0}}, height_word});
+    for (index = 0; index < CLUS; index = index + 1) begin
+      m_rdata = m_rdata |
+                ({32{clu_sel_next[index]}} &
+                 {{(32 - CLU_SLOT_W) {1'b0}}, clu_value[CLU_SLOT_W*index+:CLU_SLOT_W]});
+    end
   end
 
   // Write the addressed register, bytes under their strobes
@@ -367,16 +430,48 @@ module sfj_csr_cfg (
     end
   end
 
-  assign m_cfg_noise   = noise_reg;
-  assign m_cfg_cap     = cap_reg;
-  assign m_cfg_seed    = seed_reg;
-  assign m_cfg_sum_thr = sum_thr_reg;
-  assign m_cfg_cnt_thr = cnt_thr_reg;
-  assign m_cfg_edge    = edge_reg;
-  assign m_cfg_mask    = mask_reg;
-  assign m_cfg_coef    = coef_reg;
-  assign m_cfg_mht_cos = mht_cos_reg;
-  assign m_cfg_mht_sin = mht_sin_reg;
-  assign m_cfg_height  = height_reg;
+  // Hold the cluster path registers at their own widths
+  // Bits of a slot above the register read zero and are never written.
+  genvar clu;
+  generate
+    for (clu = 0; clu < CLUS; clu = clu + 1) begin : g_clu
+      localparam integer WIDTH = clu_width(clu);
+      localparam [CLU_SLOT_W-1:0] RESET = clu_reset(clu);
+      reg [WIDTH-1:0] value_reg;
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          value_reg <= RESET[WIDTH-1:0];
+        end else if (s_write_apply && clu_sel_reg[clu]) begin
+          value_reg <= (value_reg & ~s_wmask[WIDTH-1:0]) | (s_wdata[WIDTH-1:0] & s_wmask[WIDTH-1:0]);
+        end
+      end
+      if (WIDTH < CLU_SLOT_W) begin : g_pad
+        assign clu_value[CLU_SLOT_W*clu+WIDTH+:CLU_SLOT_W-WIDTH] = {(CLU_SLOT_W - WIDTH) {1'b0}};
+      end
+      assign clu_value[CLU_SLOT_W*clu+:WIDTH] = value_reg;
+    end
+  endgenerate
+
+  assign m_cfg_noise       = noise_reg;
+  assign m_cfg_cap         = cap_reg;
+  assign m_cfg_seed        = seed_reg;
+  assign m_cfg_sum_thr     = sum_thr_reg;
+  assign m_cfg_cnt_thr     = cnt_thr_reg;
+  assign m_cfg_edge        = edge_reg;
+  assign m_cfg_mask        = mask_reg;
+  assign m_cfg_coef        = coef_reg;
+  assign m_cfg_mht_cos     = mht_cos_reg;
+  assign m_cfg_mht_sin     = mht_sin_reg;
+  assign m_cfg_height      = height_reg;
+
+  assign m_cfg_noise_em    = clu_value[0*CLU_SLOT_W+:`SFJ_ET_W];
+  assign m_cfg_noise_had   = clu_value[1*CLU_SLOT_W+:`SFJ_ET_W];
+  assign m_cfg_roi_thr     = clu_value[2*CLU_SLOT_W+:`SFJ_CLU_ROI_W];
+  assign m_cfg_eg_thr      = clu_value[3*CLU_SLOT_W+:`SFJ_EG_THR_W];
+  assign m_cfg_eg_had_veto = clu_value[4*CLU_SLOT_W+:`SFJ_EG_HAD_VETO_W];
+  assign m_cfg_eg_em_iso   = clu_value[5*CLU_SLOT_W+:`SFJ_ISO_W];
+  assign m_cfg_eg_had_iso  = clu_value[6*CLU_SLOT_W+:`SFJ_ISO_W];
+  assign m_cfg_tau_thr     = clu_value[7*CLU_SLOT_W+:`SFJ_CLU_TC_W];
+  assign m_cfg_tau_em_iso  = clu_value[8*CLU_SLOT_W+:`SFJ_ISO_W];
 
 endmodule

@@ -27,11 +27,12 @@ module sfj_csr_cnt (
   localparam [COUNT_W-1:0] COUNT_ONE = 16'd1;
 
   // Word addresses; the marker counter is the last counter
+  // Each kind has a page of 64 words, lane i in word i.
   localparam [WORD_ADDR_W-1:0] ADDR_MARKER_ERRORS = 14'h0007;
-  localparam [WORD_ADDR_W-8:0] PAGE_LANE = 7'h04;
+  localparam [WORD_ADDR_W-9:0] PAGE_LANE = 6'h02;
   localparam integer MARKER = KINDS * LANES;
   localparam [1:0] KIND_END = 2'd3;
-  localparam [4:0] LANE_END = `SFJ_LANES;
+  localparam [5:0] LANE_END = `SFJ_LANES;
 
   reg [COUNTERS*COUNT_W-1:0] count_reg;
   reg [COUNTERS*COUNT_W-1:0] count_next;
@@ -86,13 +87,32 @@ module sfj_csr_cnt (
   end
 
   // Decode the counter pages
-  wire [1:0] kind = s_word_addr[6:5];
-  wire [4:0] lane = s_word_addr[4:0];
-  wire lane_sel = (s_word_addr[WORD_ADDR_W-1:7] == PAGE_LANE) & (kind < KIND_END) & (lane < LANE_END);
+  wire [1:0] kind = s_word_addr[7:6];
+  wire [5:0] lane = s_word_addr[5:0];
+  wire lane_sel = (s_word_addr[WORD_ADDR_W-1:8] == PAGE_LANE) & (kind < KIND_END) & (lane < LANE_END);
+
+  // Split the access address into one-hot lines
+  // Each counter select is an AND of four lines, which keeps the load of
+  // 168 selects on the address copy small.
+  wire access_lane = s_access_addr[WORD_ADDR_W-1:8] == PAGE_LANE;
+  reg [KINDS-1:0] kind_line;
+  reg [3:0] lane_high_line;
+  reg [15:0] lane_low_line;
+  integer line;
+  always @* begin
+    for (line = 0; line < KINDS; line = line + 1) begin
+      kind_line[line] = access_lane & (s_access_addr[7:6] == line[1:0]);
+    end
+    for (line = 0; line < 4; line = line + 1) begin
+      lane_high_line[line] = s_access_addr[5:4] == line[1:0];
+    end
+    for (line = 0; line < 16; line = line + 1) begin
+      lane_low_line[line] = s_access_addr[3:0] == line[3:0];
+    end
+  end
 
   // Read the counter of the access address
   // The selects are exclusive, so the words are ORed rather than prioritized.
-  wire access_lane = s_access_addr[WORD_ADDR_W-1:7] == PAGE_LANE;
   integer kind_index;
   integer lane_index;
   reg select;
@@ -102,7 +122,7 @@ module sfj_csr_cnt (
     m_rdata = {32{select}} & {16'd0, count_reg[COUNT_W*MARKER+:COUNT_W]};
     for (kind_index = 0; kind_index < KINDS; kind_index = kind_index + 1) begin
       for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin
-        select = access_lane & (s_access_addr[6:0] == {kind_index[1:0], lane_index[4:0]});
+        select = kind_line[kind_index] & lane_high_line[lane_index/16] & lane_low_line[lane_index%16];
         m_rdata = m_rdata |
                   ({32{select}} & {16'd0, count_reg[COUNT_W*(LANES*kind_index+lane_index)+:COUNT_W]});
       end

@@ -29,7 +29,7 @@ module sfj_csr_spy (
     input  wire [    `SFJ_BEAT_W-1:0] s_spy_in_data,
     input  wire                       s_spy_in_valid,
     input  wire [                3:0] s_spy_in_beat,
-    input  wire [     `SFJ_OUT_W-1:0] s_spy_out_data,
+    input  wire [   2*`SFJ_OUT_W-1:0] s_spy_out_data,
     input  wire                       s_spy_out_valid,
     input  wire [                3:0] s_spy_out_beat,
     input  wire                       s_spy_out_rec,
@@ -47,11 +47,11 @@ module sfj_csr_spy (
   localparam integer ROW_W = 7;
   localparam integer BEAT_W = 4;
   localparam [ROW_W:0] ROW_END = 8'd96;
-  localparam [5:0] IN_WORD_END = 6'd42;
+  localparam [6:0] IN_WORD_END = 7'd84;
   localparam [BEAT_W-1:0] LAST_BEAT = 4'd11;
 
   // Word addresses of the spy registers
-  localparam [WORD_ADDR_W-5:0] PAGE_SPY = 10'h028;
+  localparam [WORD_ADDR_W-5:0] PAGE_SPY = 10'h030;
   localparam [3:0] REG_CTRL = 4'd0;
   localparam [3:0] REG_CMD = 4'd1;
   localparam [3:0] REG_STATUS = 4'd2;
@@ -143,13 +143,17 @@ module sfj_csr_spy (
   wire [3:0] reg_index = s_word_addr[3:0];
   wire reg_sel = (s_word_addr[WORD_ADDR_W-1:4] == PAGE_SPY) & (reg_index < REG_END);
 
-  wire [ROW_W-1:0] in_row = s_word_addr[12:6];
-  wire [5:0] in_word = s_word_addr[5:0];
-  wire in_mem_sel = s_word_addr[13] & ({1'b0, in_row} < ROW_END) & (in_word < IN_WORD_END);
-  wire out_mem_page = s_word_addr[13:11] == 3'b111;
-  wire [ROW_W:0] out_row = s_word_addr[10:3];
-  wire out_mem_sel = out_mem_page & (out_row < ROW_END);
-  wire [ROW_W-1:0] mem_row = out_mem_page ? out_row[ROW_W-1:0] : in_row;
+  // Input rows fill the 8 kB pages 1 to 6 and output rows page 7, so the
+  // page alone keeps an input row below 96.
+  wire [2:0] mem_page = s_word_addr[13:11];
+  wire in_mem_page = (mem_page != 3'b000) & (mem_page != 3'b111);
+  wire [ROW_W-1:0] in_row = {mem_page - 3'd1, s_word_addr[10:7]};
+  wire [6:0] in_word = s_word_addr[6:0];
+  wire in_mem_sel = in_mem_page & (in_word < IN_WORD_END);
+  wire out_mem_page = mem_page == 3'b111;
+  wire [ROW_W-1:0] out_row = s_word_addr[10:4];
+  wire out_mem_sel = out_mem_page & ({1'b0, out_row} < ROW_END);
+  wire [ROW_W-1:0] mem_row = out_mem_page ? out_row : in_row;
 
   assign m_mem = in_mem_sel | out_mem_sel;
   assign m_hit = reg_sel | m_mem;

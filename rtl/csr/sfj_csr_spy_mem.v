@@ -2,33 +2,33 @@
 `include "sfj_defs.vh"
 
 module sfj_csr_spy_mem (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire                   s_in_write,
-    input  wire [            6:0] s_in_row,
-    input  wire [`SFJ_BEAT_W-1:0] s_in_data,
-    input  wire                   s_out_write,
-    input  wire [            6:0] s_out_row,
-    input  wire [ `SFJ_OUT_W-1:0] s_out_data,
-    input  wire                   s_play_read,
-    input  wire [            6:0] s_play_row,
-    input  wire                   s_capturing,
-    input  wire                   s_mem_start,
-    input  wire                   s_mem_out,
-    input  wire [            6:0] s_mem_row,
-    input  wire [            5:0] s_mem_word,
-    input  wire                   s_write,
-    input  wire [           31:0] s_wdata,
-    input  wire [           31:0] s_wmask,
-    output wire                   m_mem_done,
-    output wire [           31:0] m_mem_rdata,
-    output wire [`SFJ_BEAT_W-1:0] m_play_data,
-    output wire                   m_play_valid,
-    output wire                   m_play_busy
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    s_in_write,
+    input  wire [             6:0] s_in_row,
+    input  wire [ `SFJ_BEAT_W-1:0] s_in_data,
+    input  wire                    s_out_write,
+    input  wire [             6:0] s_out_row,
+    input  wire [2*`SFJ_OUT_W-1:0] s_out_data,
+    input  wire                    s_play_read,
+    input  wire [             6:0] s_play_row,
+    input  wire                    s_capturing,
+    input  wire                    s_mem_start,
+    input  wire                    s_mem_out,
+    input  wire [             6:0] s_mem_row,
+    input  wire [             6:0] s_mem_word,
+    input  wire                    s_write,
+    input  wire [            31:0] s_wdata,
+    input  wire [            31:0] s_wmask,
+    output wire                    m_mem_done,
+    output wire [            31:0] m_mem_rdata,
+    output wire [ `SFJ_BEAT_W-1:0] m_play_data,
+    output wire                    m_play_valid,
+    output wire                    m_play_busy
 );
 
   localparam integer IN_W = `SFJ_BEAT_W;
-  localparam integer OUT_W = `SFJ_OUT_W;
+  localparam integer OUT_W = 2 * `SFJ_OUT_W;
   localparam integer IN_WORDS = IN_W / 32;
   localparam integer OUT_WORDS = OUT_W / 32;
   localparam integer ROW_W = 7;
@@ -95,10 +95,10 @@ module sfj_csr_spy_mem (
       mem_out_reg      <= 1'b0;
     end else begin
       for (word = 0; word < IN_WORDS; word = word + 1) begin
-        in_word_sel_reg[word] <= s_mem_word == word[5:0];
+        in_word_sel_reg[word] <= s_mem_word == word[6:0];
       end
       for (word = 0; word < OUT_WORDS; word = word + 1) begin
-        out_word_sel_reg[word] <= s_mem_word[2:0] == word[2:0];
+        out_word_sel_reg[word] <= s_mem_word[3:0] == word[3:0];
       end
       mem_out_reg <= s_mem_out;
     end
