@@ -2,48 +2,64 @@
 `include "sfj_defs.vh"
 
 module sfj_csr_chk #(
-    parameter int COUNTERS = 85,
+    parameter int COUNTERS = 3 * `SFJ_LANES + 1,
     parameter int COUNT_W  = 16
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        s_apb_psel,
-    input logic                        s_apb_penable,
-    input logic                        s_apb_pwrite,
-    input logic [ `SFJ_APB_ADDR_W-1:2] s_apb_paddr,
-    input logic [                31:0] s_apb_pwdata,
-    input logic [                 3:0] s_apb_pstrb,
-    input logic                        s_apb_pready,
-    input logic                        s_apb_pslverr,
-    input logic [                31:0] s_apb_prdata,
-    input logic [                31:0] prdata_reg,
-    input logic [                31:0] read_data,
-    input logic                        write_apply,
-    input logic [ `SFJ_APB_ADDR_W-1:2] copy_addr,
-    input logic                        copy_write,
-    input logic [                31:0] copy_wdata,
-    input logic [                 3:0] copy_wstrb,
-    input logic                        m_swap_req,
-    input logic                        m_resync,
-    input logic                        m_lat_clear,
-    input logic                        s_swap_busy,
-    input logic [  `SFJ_HEIGHTS_W-1:0] m_cfg_height,
-    input logic                        cnt_clear,
-    input logic [COUNTERS*COUNT_W-1:0] counts,
-    input logic                        s_flags_valid,
-    input logic                        tok_valid,
-    input logic                        tok_first,
-    input logic [                 3:0] tok_slot,
-    input logic                        s_spy_in_valid,
-    input logic [                 3:0] s_spy_in_beat,
-    input logic                        m_spy_rec,
-    input logic [                 1:0] spy_state,
-    input logic                        m_play_valid,
-    input logic                        ram_capture,
-    input logic                        ram_output,
-    input logic                        ram_play,
-    input logic                        ram_apb_read,
-    input logic                        ram_apb_write
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          s_apb_psel,
+    input logic                          s_apb_penable,
+    input logic                          s_apb_pwrite,
+    input logic [   `SFJ_APB_ADDR_W-1:2] s_apb_paddr,
+    input logic [                  31:0] s_apb_pwdata,
+    input logic [                   3:0] s_apb_pstrb,
+    input logic                          s_apb_pready,
+    input logic                          s_apb_pslverr,
+    input logic [                  31:0] s_apb_prdata,
+    input logic [                  31:0] prdata_reg,
+    input logic [                  31:0] read_data,
+    input logic                          write_apply,
+    input logic [   `SFJ_APB_ADDR_W-1:2] copy_addr,
+    input logic                          copy_write,
+    input logic [                  31:0] copy_wdata,
+    input logic [                   3:0] copy_wstrb,
+    input logic                          m_swap_req,
+    input logic                          m_resync,
+    input logic                          m_lat_clear,
+    input logic                          s_swap_busy,
+    input logic [    `SFJ_HEIGHTS_W-1:0] m_cfg_height,
+    input logic [         `SFJ_ET_W-1:0] m_cfg_noise_em,
+    input logic [         `SFJ_ET_W-1:0] m_cfg_noise_had,
+    input logic [    `SFJ_CLU_ROI_W-1:0] m_cfg_roi_thr,
+    input logic [     `SFJ_EG_THR_W-1:0] m_cfg_eg_thr,
+    input logic [`SFJ_EG_HAD_VETO_W-1:0] m_cfg_eg_had_veto,
+    input logic [        `SFJ_ISO_W-1:0] m_cfg_eg_em_iso,
+    input logic [        `SFJ_ISO_W-1:0] m_cfg_eg_had_iso,
+    input logic [     `SFJ_CLU_TC_W-1:0] m_cfg_tau_thr,
+    input logic [        `SFJ_ISO_W-1:0] m_cfg_tau_em_iso,
+    input logic                          cnt_clear,
+    input logic [  COUNTERS*COUNT_W-1:0] counts,
+    input logic                          s_marker_error,
+    input logic [        `SFJ_LANES-1:0] s_flags_miss,
+    input logic [        `SFJ_LANES-1:0] s_flags_mism,
+    input logic [        `SFJ_LANES-1:0] s_flags_crc,
+    input logic                          s_flags_valid,
+    input logic                          tok_valid,
+    input logic                          tok_first,
+    input logic [                   3:0] tok_slot,
+    input logic                          s_spy_in_valid,
+    input logic [                   3:0] s_spy_in_beat,
+    input logic                          m_spy_rec,
+    input logic [                   1:0] spy_state,
+    input logic                          m_play_valid,
+    input logic                          ram_capture,
+    input logic                          ram_output,
+    input logic                          ram_play,
+    input logic                          ram_apb_read,
+    input logic                          ram_apb_write,
+    input logic                          ram_apb_out,
+    input logic [                   6:0] ram_apb_row,
+    input logic [                   6:0] ram_apb_word
 );
 
   // Hold off checks in the last clock of a reset
@@ -90,11 +106,35 @@ module sfj_csr_chk #(
   assert property (@(posedge clk) !rst_n |-> !s_apb_pready);
 
   // Wait states by kind of access
-  // Spy memory words are decoded here from the address alone: input rows
-  // 0 to 95 with words 0 to 41, output rows 0 to 95.
-  wire in_spy_word = s_apb_paddr[15] && s_apb_paddr[14:8] < 7'd96 && s_apb_paddr[7:2] < 6'd42;
-  wire out_spy_word = s_apb_paddr[15:13] == 3'b111 && s_apb_paddr[12:5] < 8'd96;
+  // Spy memory words are decoded here from the byte address alone: input
+  // row r at 0x2000 + 512r with words 0 to 83, output row r at 0xE000 + 64r
+  // with words 0 to 15, rows 0 to 95.
+  localparam int IN_SPY_BASE = 'h2000;
+  localparam int OUT_SPY_BASE = 'hE000;
+  localparam int IN_SPY_ROW_BYTES = 512;
+  localparam int OUT_SPY_ROW_BYTES = 64;
+  localparam int SPY_ROWS = 96;
+  localparam int IN_SPY_WORDS = `SFJ_BEAT_W / 32;
+  localparam int OUT_SPY_WORDS = 2 * `SFJ_OUT_W / 32;
+
+  wire [15:0] byte_addr = {s_apb_paddr, 2'b00};
+  int in_row_number;
+  int in_word_number;
+  int out_row_number;
+  int out_word_number;
+  always_comb begin
+    in_row_number   = (int'(byte_addr) - IN_SPY_BASE) / IN_SPY_ROW_BYTES;
+    in_word_number  = ((int'(byte_addr) - IN_SPY_BASE) % IN_SPY_ROW_BYTES) / 4;
+    out_row_number  = (int'(byte_addr) - OUT_SPY_BASE) / OUT_SPY_ROW_BYTES;
+    out_word_number = ((int'(byte_addr) - OUT_SPY_BASE) % OUT_SPY_ROW_BYTES) / 4;
+  end
+
+  wire in_spy_row = int'(byte_addr) >= IN_SPY_BASE && in_row_number < SPY_ROWS;
+  wire out_spy_row = int'(byte_addr) >= OUT_SPY_BASE && out_row_number < SPY_ROWS;
+  wire in_spy_word = in_spy_row && in_word_number < IN_SPY_WORDS;
+  wire out_spy_word = out_spy_row && out_word_number < OUT_SPY_WORDS;
   wire spy_word = in_spy_word || out_spy_word;
+  wire spy_gap = (in_spy_row && !in_spy_word) || (int'(byte_addr) >= OUT_SPY_BASE && !out_spy_row);
   wire setup = s_apb_psel && !s_apb_penable;
 
   a_no_ready_in_setup :
@@ -106,6 +146,23 @@ module sfj_csr_chk #(
   a_register_one_wait :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
                    setup && !spy_word |=> !s_apb_pready ##1 s_apb_pready);
+
+  a_spy_gap_refused :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+                   setup && spy_gap |=> !s_apb_pready ##1 s_apb_pready && s_apb_pslverr);
+
+  // The macros get the row and word of the bus address
+  a_spy_in_row :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+                   ram_apb_read && !ram_apb_out |->
+                   in_spy_word && int'(ram_apb_row) == in_row_number &&
+                   int'(ram_apb_word) == in_word_number);
+
+  a_spy_out_row :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+                   ram_apb_read && ram_apb_out |->
+                   out_spy_word && int'(ram_apb_row) == out_row_number &&
+                   int'(ram_apb_word[3:0]) == out_word_number);
 
   // Count the wait states of the transfer in progress
   logic [2:0] waits;
@@ -179,6 +236,23 @@ module sfj_csr_chk #(
     prev_valid <= rst_n;
   end
 
+  // Line the events up with the counter update that they cause
+  // An event in clock t is counted at the end of t+1, so the copy of t+1
+  // is compared with the step from t+1 to t+2.
+  wire [COUNTERS-1:0] events = {
+    s_marker_error,
+    {`SFJ_LANES{s_flags_valid}} & s_flags_crc,
+    {`SFJ_LANES{s_flags_valid}} & s_flags_mism,
+    {`SFJ_LANES{s_flags_valid}} & s_flags_miss
+  };
+  logic [COUNTERS-1:0] events_copy;
+  logic [COUNTERS-1:0] events_prev;
+  always_ff @(posedge clk) begin
+    if (!rst_n) events_copy <= '0;
+    else events_copy <= events;
+    events_prev <= events_copy;
+  end
+
   for (genvar counter = 0; counter < COUNTERS; counter++) begin : g_counter
     wire  [COUNT_W-1:0] count = counts[COUNT_W*counter+:COUNT_W];
     logic [COUNT_W-1:0] count_prev;
@@ -193,6 +267,12 @@ module sfj_csr_chk #(
 
     a_count_clear :
     assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) prev_valid && clear_prev |-> count <= 1);
+
+    a_count_exact :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+                     prev_valid |->
+                     count == (clear_prev ? COUNT_W'(events_prev[counter]) :
+                               (events_prev[counter] && count_prev != '1) ? count_prev + 1'b1 : count_prev));
   end
 
   // Timing that the spy relies on
@@ -303,6 +383,118 @@ module sfj_csr_chk #(
       height_word
   )});
 
+  // Cluster path registers
+  // Each is checked against the value that the bus write leaves in it,
+  // merged under the strobes and cut to its width, and read back whole.
+  localparam int CLUS = 9;
+  localparam logic [`SFJ_APB_ADDR_W-1:2] ADDR_CLU = 14'h0028;
+  localparam logic [CLUS-1:0][31:0] CLU_FIELDS = {
+    {{(32 - `SFJ_ISO_W) {1'b0}}, {`SFJ_ISO_W{1'b1}}},
+    {{(32 - `SFJ_CLU_TC_W) {1'b0}}, {`SFJ_CLU_TC_W{1'b1}}},
+    {{(32 - `SFJ_ISO_W) {1'b0}}, {`SFJ_ISO_W{1'b1}}},
+    {{(32 - `SFJ_ISO_W) {1'b0}}, {`SFJ_ISO_W{1'b1}}},
+    {{(32 - `SFJ_EG_HAD_VETO_W) {1'b0}}, {`SFJ_EG_HAD_VETO_W{1'b1}}},
+    {{(32 - `SFJ_EG_THR_W) {1'b0}}, {`SFJ_EG_THR_W{1'b1}}},
+    {{(32 - `SFJ_CLU_ROI_W) {1'b0}}, {`SFJ_CLU_ROI_W{1'b1}}},
+    {{(32 - `SFJ_ET_W) {1'b0}}, {`SFJ_ET_W{1'b1}}},
+    {{(32 - `SFJ_ET_W) {1'b0}}, {`SFJ_ET_W{1'b1}}}
+  };
+  localparam logic [CLUS-1:0][31:0] CLU_RESETS = {
+    32'(`SFJ_TAU_EM_ISO_RESET),
+    32'(`SFJ_TAU_THR_RESET),
+    32'(`SFJ_EG_HAD_ISO_RESET),
+    32'(`SFJ_EG_EM_ISO_RESET),
+    32'(`SFJ_EG_HAD_VETO_RESET),
+    32'(`SFJ_EG_THR_RESET),
+    32'(`SFJ_ROI_THR_RESET),
+    32'(`SFJ_NOISE_HAD_RESET),
+    32'(`SFJ_NOISE_EM_RESET)
+  };
+
+  // Register 0 (NOISE_EM) is the last in each list
+  wire [CLUS-1:0][31:0] clu_values = {
+    32'(m_cfg_tau_em_iso),
+    32'(m_cfg_tau_thr),
+    32'(m_cfg_eg_had_iso),
+    32'(m_cfg_eg_em_iso),
+    32'(m_cfg_eg_had_veto),
+    32'(m_cfg_eg_thr),
+    32'(m_cfg_roi_thr),
+    32'(m_cfg_noise_had),
+    32'(m_cfg_noise_em)
+  };
+
+  wire [31:0] bus_mask = {
+    {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
+  };
+
+  // Decide the access in its decision clock
+  wire [13:0] clu_offset = s_apb_paddr - ADDR_CLU;
+  logic clu_access;
+  logic [3:0] clu_index;
+  logic [31:0] clu_value;
+  logic [31:0] clu_fields;
+  always_comb begin
+    clu_access = 1'b0;
+    clu_index  = '0;
+    for (int clu = 0; clu < CLUS; clu++) begin
+      if (clu_offset == clu[13:0]) begin
+        clu_access = decision && s_apb_psel && s_apb_penable;
+        clu_index  = clu[3:0];
+      end
+    end
+    clu_value  = clu_values[clu_index];
+    clu_fields = CLU_FIELDS[clu_index];
+  end
+
+  // Keep what the access must leave or return
+  // A refused write must leave every register as it was, an accepted one
+  // the addressed register merged under the strobes and cut to its width.
+  logic clu_read_done;
+  logic clu_write_done;
+  logic clu_refused_done;
+  logic clu_write_held;
+  logic clu_refused_held;
+  logic [3:0] clu_index_held;
+  logic [31:0] clu_expected;
+  logic [CLUS-1:0][31:0] clu_before;
+  always_ff @(posedge clk) begin
+    clu_read_done    <= clu_access && !s_apb_pwrite;
+    clu_write_done   <= clu_access && s_apb_pwrite && !s_swap_busy;
+    clu_refused_done <= clu_access && s_apb_pwrite && s_swap_busy;
+    clu_write_held   <= clu_write_done;
+    clu_refused_held <= clu_refused_done;
+    if (clu_access) begin
+      clu_index_held <= clu_index;
+      clu_before <= clu_values;
+      clu_expected   <= s_apb_pwrite ? ((clu_value & ~bus_mask) | (s_apb_pwdata & bus_mask)) & clu_fields :
+          clu_value;
+    end
+  end
+
+  a_clu_reset_value :
+  assert property (@(posedge clk) !rst_n |=> clu_values == CLU_RESETS);
+
+  a_clu_read :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+                   clu_read_done |-> s_apb_pready && !s_apb_pslverr && s_apb_prdata == clu_expected);
+
+  a_clu_written :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+                   clu_write_done |-> s_apb_pready && !s_apb_pslverr);
+
+  a_clu_written_value :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+                   clu_write_held |-> clu_values[clu_index_held] == clu_expected);
+
+  a_clu_busy_refused :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+                   clu_refused_done |-> s_apb_pready && s_apb_pslverr && clu_values == clu_before);
+
+  a_clu_busy_unchanged :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+                   clu_refused_held |-> clu_values == clu_before);
+
   a_one_memory_user :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) $onehot0(
       {ram_capture, ram_play, ram_apb_read, ram_apb_write}
@@ -311,43 +503,59 @@ module sfj_csr_chk #(
 endmodule
 
 bind sfj_csr sfj_csr_chk u_sfj_csr_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .s_apb_psel    (s_apb_psel),
-    .s_apb_penable (s_apb_penable),
-    .s_apb_pwrite  (s_apb_pwrite),
-    .s_apb_paddr   (s_apb_paddr[`SFJ_APB_ADDR_W-1:2]),
-    .s_apb_pwdata  (s_apb_pwdata),
-    .s_apb_pstrb   (s_apb_pstrb),
-    .s_apb_pready  (s_apb_pready),
-    .s_apb_pslverr (s_apb_pslverr),
-    .s_apb_prdata  (s_apb_prdata),
-    .prdata_reg    (prdata_reg),
-    .read_data     (read_data),
-    .write_apply   (write_apply),
-    .copy_addr     (access_addr_reg),
-    .copy_write    (access_write_reg),
-    .copy_wdata    (wdata_reg),
-    .copy_wstrb    (wstrb_reg),
-    .m_swap_req    (m_swap_req),
-    .m_resync      (m_resync),
-    .m_lat_clear   (m_lat_clear),
-    .s_swap_busy   (s_swap_busy),
-    .m_cfg_height  (m_cfg_height),
-    .cnt_clear     (u_cnt.clear_reg),
-    .counts        (u_cnt.count_reg),
-    .s_flags_valid (s_flags_valid),
-    .tok_valid     (s_tok[`SFJ_TOK_VALID]),
-    .tok_first     (s_tok[`SFJ_TOK_FIRST]),
-    .tok_slot      (s_tok[`SFJ_TOK_SLOT]),
-    .s_spy_in_valid(s_spy_in_valid),
-    .s_spy_in_beat (s_spy_in_beat),
-    .m_spy_rec     (m_spy_rec),
-    .spy_state     (u_spy.state_reg),
-    .m_play_valid  (m_play_valid),
-    .ram_capture   (u_spy.u_mem.s_in_write),
-    .ram_output    (u_spy.u_mem.s_out_write),
-    .ram_play      (u_spy.u_mem.s_play_read),
-    .ram_apb_read  (u_spy.u_mem.s_mem_start),
-    .ram_apb_write (u_spy.u_mem.write_back)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_apb_psel       (s_apb_psel),
+    .s_apb_penable    (s_apb_penable),
+    .s_apb_pwrite     (s_apb_pwrite),
+    .s_apb_paddr      (s_apb_paddr[`SFJ_APB_ADDR_W-1:2]),
+    .s_apb_pwdata     (s_apb_pwdata),
+    .s_apb_pstrb      (s_apb_pstrb),
+    .s_apb_pready     (s_apb_pready),
+    .s_apb_pslverr    (s_apb_pslverr),
+    .s_apb_prdata     (s_apb_prdata),
+    .prdata_reg       (prdata_reg),
+    .read_data        (read_data),
+    .write_apply      (write_apply),
+    .copy_addr        (access_addr_reg),
+    .copy_write       (access_write_reg),
+    .copy_wdata       (wdata_reg),
+    .copy_wstrb       (wstrb_reg),
+    .m_swap_req       (m_swap_req),
+    .m_resync         (m_resync),
+    .m_lat_clear      (m_lat_clear),
+    .s_swap_busy      (s_swap_busy),
+    .m_cfg_height     (m_cfg_height),
+    .m_cfg_noise_em   (m_cfg_noise_em),
+    .m_cfg_noise_had  (m_cfg_noise_had),
+    .m_cfg_roi_thr    (m_cfg_roi_thr),
+    .m_cfg_eg_thr     (m_cfg_eg_thr),
+    .m_cfg_eg_had_veto(m_cfg_eg_had_veto),
+    .m_cfg_eg_em_iso  (m_cfg_eg_em_iso),
+    .m_cfg_eg_had_iso (m_cfg_eg_had_iso),
+    .m_cfg_tau_thr    (m_cfg_tau_thr),
+    .m_cfg_tau_em_iso (m_cfg_tau_em_iso),
+    .cnt_clear        (u_cnt.clear_reg),
+    .counts           (u_cnt.count_reg),
+    .s_marker_error   (s_marker_error),
+    .s_flags_miss     (s_flags_miss),
+    .s_flags_mism     (s_flags_mism),
+    .s_flags_crc      (s_flags_crc),
+    .s_flags_valid    (s_flags_valid),
+    .tok_valid        (s_tok[`SFJ_TOK_VALID]),
+    .tok_first        (s_tok[`SFJ_TOK_FIRST]),
+    .tok_slot         (s_tok[`SFJ_TOK_SLOT]),
+    .s_spy_in_valid   (s_spy_in_valid),
+    .s_spy_in_beat    (s_spy_in_beat),
+    .m_spy_rec        (m_spy_rec),
+    .spy_state        (u_spy.state_reg),
+    .m_play_valid     (m_play_valid),
+    .ram_capture      (u_spy.u_mem.s_in_write),
+    .ram_output       (u_spy.u_mem.s_out_write),
+    .ram_play         (u_spy.u_mem.s_play_read),
+    .ram_apb_read     (u_spy.u_mem.s_mem_start),
+    .ram_apb_write    (u_spy.u_mem.write_back),
+    .ram_apb_out      (u_spy.u_mem.s_mem_out),
+    .ram_apb_row      (u_spy.u_mem.s_mem_row),
+    .ram_apb_word     (u_spy.u_mem.s_mem_word)
 );
