@@ -102,3 +102,15 @@ ifneq ($(filter sfj_win sfj_cal,$(UNIT)),)
 override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* \
 	I*xp*_ASAP7* M*xp*_ASAP7* N*xp*_ASAP7* O*xp*_ASAP7* X*xp*_ASAP7* SDF* ICG*
 endif
+
+# sfj_csr holds 50 spy macros, 42 for the input spy and 8 for the output
+# spy. With their placement halos the macros cover about 26,500 um2 and
+# synthesis gives about 8,600 um2 of cells, so on the 247 um die that the
+# utilization above gives they would fill about 60% of the core. The
+# 2,688-bit capture, write-back and playback buses run between the macro
+# pins, so the die is set to 270 um, where they fill about half.
+ifeq ($(UNIT),sfj_csr)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 270 270
+export CORE_AREA = 2 2 268 268
+endif
