@@ -2,21 +2,23 @@
 `include "sfj_defs.vh"
 
 module sfj_tx_chk (
-    input wire                                clk,
-    input wire                                rst_n,
-    input wire [              `SFJ_TOK_W-1:0] s_cal_tok,
-    input wire [              `SFJ_TOK_W-1:0] s_tok,
-    input wire                                s_flags_valid,
-    input wire                                start,
-    input wire                                more,
-    input wire [                         3:0] beat_next,
-    input wire [`SFJ_XNUM_W+3*`SFJ_LANES-1:0] entry,
-    input wire [              `SFJ_TOK_W-1:0] frame_tok_reg,
-    input wire [             `SFJ_XNUM_W-1:0] s_mht_xnum,
-    input wire [              `SFJ_OUT_W-1:0] m_out_data,
-    input wire                                m_out_valid,
-    input wire                                m_out_first,
-    input wire [                         3:0] m_out_beat
+    input wire                                       clk,
+    input wire                                       rst_n,
+    input wire [                     `SFJ_TOK_W-1:0] s_cal_tok,
+    input wire [                     `SFJ_TOK_W-1:0] s_tok,
+    input wire                                       s_flags_valid,
+    input wire                                       start,
+    input wire                                       more,
+    input wire [                                3:0] beat_next,
+    input wire [       `SFJ_XNUM_W+3*`SFJ_LANES-1:0] entry,
+    input wire [                     `SFJ_TOK_W-1:0] frame_tok_reg,
+    input wire [`SFJ_SIZES*`SFJ_LIST*`SFJ_JET_W-1:0] s_list,
+    input wire [        `SFJ_SIZES*`SFJ_LIST*32-1:0] word,
+    input wire [                    `SFJ_XNUM_W-1:0] s_mht_xnum,
+    input wire [                     `SFJ_OUT_W-1:0] m_out_data,
+    input wire                                       m_out_valid,
+    input wire                                       m_out_first,
+    input wire [                                3:0] m_out_beat
 );
 
   // Hold off checks in the last clock of a reset
@@ -36,6 +38,14 @@ module sfj_tx_chk (
   localparam [3:0] BEAT_MHT_Y = 4'd9;
   localparam integer LANE_W = `SFJ_OUT_W / `SFJ_OUT_LANES;
   localparam integer MHT_W = `SFJ_MHT_W;
+  localparam integer LANES = `SFJ_LANES;
+  localparam integer COLS = `SFJ_LAYER_LANES;
+  localparam integer HAD_LANE0 = `SFJ_HAD_LANE0;
+  localparam integer HAD_BIT = `SFJ_FLAGS_HAD_BIT;
+  localparam integer JET_W = `SFJ_JET_W;
+  localparam integer LIST = `SFJ_LIST;
+  localparam integer WORDS = `SFJ_SIZES * `SFJ_LIST;
+  localparam integer WORD_W = 32;
 
   // Unused bits of the missing-HT beats
   localparam logic [LANE_W-1:0] MHT_X_LANE = {1'b1, {(LANE_W - 1 - MHT_W) {1'b0}}, {MHT_W{1'b1}}};
@@ -65,6 +75,50 @@ module sfj_tx_chk (
     end
   end
 
+  // Place the flags of both layers as beat 0 carries them
+  function automatic logic [3*LANE_W-1:0] flag_lanes(input logic [3*LANES-1:0] flags);
+    flag_lanes = '0;
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int c = 0; c < COLS; c++) begin
+        flag_lanes[kind*LANE_W+c] = flags[kind*LANES+c];
+        flag_lanes[kind*LANE_W+HAD_BIT+c] = flags[kind*LANES+HAD_LANE0+c];
+      end
+    end
+  endfunction
+
+  // Keep the flags of the frame's crossing from its start
+  logic [3*`SFJ_LANES-1:0] frame_flags;
+  always_ff @(posedge clk) begin
+    if (start) frame_flags <= entry[0+:3*LANES];
+  end
+
+  // Recompute the suspect bit of every listed jet
+  // A column counts when either layer's lane of it has any flag.
+  logic suspect_wrong;
+  always_comb begin
+    logic [JET_W-1:0] jet;
+    logic flagged;
+    int column;
+    int reach;
+    suspect_wrong = 1'b0;
+    /*verilator unroll_disable*/
+    for (int i = 0; i < WORDS; i++) begin
+      jet = s_list[i*JET_W+:JET_W];
+      column = int'(jet[`SFJ_JET_COL]);
+      reach = `SFJ_HALF(i / LIST) + 2;
+      flagged = jet[`SFJ_JET_BAD];
+      /*verilator unroll_disable*/
+      for (int c = column - reach; c <= column + reach; c++) begin
+        if (c >= 0 && c < COLS) begin
+          for (int kind = 0; kind < 3; kind++) begin
+            flagged = flagged | frame_flags[kind*LANES+c] | frame_flags[kind*LANES+HAD_LANE0+c];
+          end
+        end
+      end
+      if (jet[`SFJ_JET_VALID] && (word[i*WORD_W+`SFJ_OJ_SUSPECT] != flagged)) suspect_wrong = 1'b1;
+    end
+  end
+
   // Check the ring bounds and order
   a_ring_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) s_flags_valid |-> level_reg < RING || start);
@@ -85,6 +139,14 @@ module sfj_tx_chk (
   a_mht_crossing :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     more && (beat_next == BEAT_MHT_X || beat_next == BEAT_MHT_Y) |-> s_mht_xnum == frame_xnum);
+  a_header_flags :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+    m_out_first |-> m_out_data[LANE_W+:3*LANE_W] == flag_lanes(
+      $past(entry[0+:3*LANES])
+  ));
+  a_suspect_reach :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+    more && beat_next == BEAT_LIST0 |-> !suspect_wrong);
   a_list_final :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     more && beat_next == BEAT_LIST0 |->
@@ -126,6 +188,8 @@ bind sfj_tx sfj_tx_chk u_sfj_tx_chk (
     .beat_next    (beat_next),
     .entry        (entry),
     .frame_tok_reg(frame_tok_reg),
+    .s_list       (s_list),
+    .word         (word),
     .s_mht_xnum   (s_mht_xnum),
     .m_out_data   (m_out_data),
     .m_out_valid  (m_out_valid),

@@ -11,8 +11,8 @@ module sfj_tx_cov_size #(
     input logic [                   `SFJ_TOK_W-1:0] s_tok,
     input logic [         `SFJ_LIST*`SFJ_JET_W-1:0] s_list,
     input logic                                     flags_match,
-    input logic [                   `SFJ_LANES-1:0] flags_error,
-    input logic [                   `SFJ_LANES-1:0] flags_crc,
+    input logic [                   `SFJ_LANES-1:0] lane_error,
+    input logic [                   `SFJ_LANES-1:0] lane_crc,
     input logic [                `SFJ_JET_ET_W-1:0] sum_thr,
     input logic [`SFJ_THRESHOLDS*`SFJ_JET_ET_W-1:0] cnt_thr
 );
@@ -23,21 +23,35 @@ module sfj_tx_cov_size #(
   localparam int LIST = `SFJ_LIST;
   localparam int JET_W = `SFJ_JET_W;
   localparam int ET_W = `SFJ_JET_ET_W;
-  localparam int LANES = `SFJ_LANES;
+  localparam int COLS = `SFJ_LAYER_LANES;
+  localparam int HAD_LANE0 = `SFJ_HAD_LANE0;
   localparam int THRESHOLDS = `SFJ_THRESHOLDS;
   localparam int GROUPS = `SFJ_GROUPS;
+
+  // Fold the two layers of each column
+  logic [COLS-1:0] em_error;
+  logic [COLS-1:0] had_error;
+  logic [COLS-1:0] flags_error;
+  logic [COLS-1:0] flags_crc;
+
+  assign em_error = lane_error[0+:COLS];
+  assign had_error = lane_error[HAD_LANE0+:COLS];
+  assign flags_error = em_error | had_error;
+  assign flags_crc = lane_crc[0+:COLS] | lane_crc[HAD_LANE0+:COLS];
 
   // Find listed jets without a bad tower whose reach ends at a bad CRC
   logic reach_low;
   logic reach_high;
   logic outside_low;
   logic outside_high;
+  logic had_only;
+  logic em_only;
   logic list_final;
 
   assign list_final = s_tok[`SFJ_TOK_GVALID] && (int'(s_tok[`SFJ_TOK_GROUP]) == GROUPS - 1) && flags_match;
 
-  function automatic logic flagged(input logic [LANES-1:0] flags, input int column);
-    flagged = (column >= 0) && (column < LANES) && flags[column];
+  function automatic logic flagged(input logic [COLS-1:0] flags, input int column);
+    flagged = (column >= 0) && (column < COLS) && flags[column];
   endfunction
 
   // Keep the loops rolled, because unrolled they ran the Verilator build out of memory
@@ -45,23 +59,34 @@ module sfj_tx_cov_size #(
     logic [JET_W-1:0] jet;
     int column;
     int in_reach;
+    int em_in_reach;
+    int had_in_reach;
     reach_low = 1'b0;
     reach_high = 1'b0;
     outside_low = 1'b0;
     outside_high = 1'b0;
+    had_only = 1'b0;
+    em_only = 1'b0;
     /*verilator unroll_disable*/
     for (int i = 0; i < LIST; i++) begin
       jet = s_list[i*JET_W+:JET_W];
       column = int'(jet[`SFJ_JET_COL]);
       in_reach = 0;
+      em_in_reach = 0;
+      had_in_reach = 0;
       /*verilator unroll_disable*/
-      for (int c = column - REACH; c <= column + REACH; c++)
-      in_reach += int'(flagged(flags_error, c));
+      for (int c = column - REACH; c <= column + REACH; c++) begin
+        in_reach += int'(flagged(flags_error, c));
+        em_in_reach += int'(flagged(em_error, c));
+        had_in_reach += int'(flagged(had_error, c));
+      end
       if (jet[`SFJ_JET_VALID] && !jet[`SFJ_JET_BAD]) begin
         if (flagged(flags_crc, column - REACH) && (in_reach == 1)) reach_low = 1'b1;
         if (flagged(flags_crc, column + REACH) && (in_reach == 1)) reach_high = 1'b1;
         if (flagged(flags_crc, column - REACH - 1) && (in_reach == 0)) outside_low = 1'b1;
         if (flagged(flags_crc, column + REACH + 1) && (in_reach == 0)) outside_high = 1'b1;
+        if ((had_in_reach != 0) && (em_in_reach == 0)) had_only = 1'b1;
+        if ((em_in_reach != 0) && (had_in_reach == 0)) em_only = 1'b1;
       end
     end
   end
@@ -77,6 +102,13 @@ module sfj_tx_cov_size #(
 
   c_outside_high :
   cover property (@(posedge clk) disable iff (!rst_n) list_final && outside_high);
+
+  // Suspect jets from one layer's lanes only
+  c_suspect_had_lane :
+  cover property (@(posedge clk) disable iff (!rst_n) list_final && had_only);
+
+  c_suspect_em_lane :
+  cover property (@(posedge clk) disable iff (!rst_n) list_final && em_only);
 
   // Collect the candidates of the crossing on both sides of each threshold
   logic sum_above;
@@ -244,8 +276,8 @@ module sfj_tx_cov (
       .s_tok      (s_tok),
       .s_list     (s_list[0*LIST+:LIST]),
       .flags_match(list_match),
-      .flags_error(head_error),
-      .flags_crc  (head_crc),
+      .lane_error (head_error),
+      .lane_crc   (head_crc),
       .sum_thr    (sum_thr_reg[0*ET_W+:ET_W]),
       .cnt_thr    (cnt_thr_reg[0*THRESHOLDS*ET_W+:THRESHOLDS*ET_W])
   );
@@ -260,8 +292,8 @@ module sfj_tx_cov (
       .s_tok      (s_tok),
       .s_list     (s_list[1*LIST+:LIST]),
       .flags_match(list_match),
-      .flags_error(head_error),
-      .flags_crc  (head_crc),
+      .lane_error (head_error),
+      .lane_crc   (head_crc),
       .sum_thr    (sum_thr_reg[1*ET_W+:ET_W]),
       .cnt_thr    (cnt_thr_reg[1*THRESHOLDS*ET_W+:THRESHOLDS*ET_W])
   );
@@ -276,8 +308,8 @@ module sfj_tx_cov (
       .s_tok      (s_tok),
       .s_list     (s_list[2*LIST+:LIST]),
       .flags_match(list_match),
-      .flags_error(head_error),
-      .flags_crc  (head_crc),
+      .lane_error (head_error),
+      .lane_crc   (head_crc),
       .sum_thr    (sum_thr_reg[2*ET_W+:ET_W]),
       .cnt_thr    (cnt_thr_reg[2*THRESHOLDS*ET_W+:THRESHOLDS*ET_W])
   );

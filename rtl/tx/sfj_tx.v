@@ -1,6 +1,14 @@
 // Output frame
 `include "sfj_defs.vh"
 
+// Waive the unused crossing number of the missing HT
+// The formatter cannot parse a pragma inside the port list, so the waiver
+// spans the module.
+// verilog_format: off
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-port"
+// verilog_format: on
+
 module sfj_tx (
     input  wire                                        clk,
     input  wire                                        rst_n,
@@ -16,10 +24,7 @@ module sfj_tx (
     input  wire [        `SFJ_SIZES*`SFJ_JET_ET_W-1:0] s_cfg_sum_thr,
     input  wire [     `SFJ_CNT_THRS*`SFJ_JET_ET_W-1:0] s_cfg_cnt_thr,
     // The crossing number of the missing HT is read only by the bound checker
-    `pragma diagnostic push
-    `pragma diagnostic ignore="-Wunused-port"
     input  wire [                     `SFJ_XNUM_W-1:0] s_mht_xnum,
-    `pragma diagnostic pop
     input  wire [           `SFJ_SIZES*`SFJ_MHT_W-1:0] s_mht_x,
     input  wire [           `SFJ_SIZES*`SFJ_MHT_W-1:0] s_mht_y,
     input  wire [                      `SFJ_SIZES-1:0] s_mht_sat,
@@ -38,6 +43,9 @@ module sfj_tx (
   localparam integer JW = `SFJ_JET_W;
   localparam integer OW = `SFJ_OUT_W;
   localparam integer LANES = `SFJ_LANES;
+  localparam integer LAYER_LANES = `SFJ_LAYER_LANES;
+  localparam integer HAD_LANE0 = `SFJ_HAD_LANE0;
+  localparam integer HAD_BIT = `SFJ_FLAGS_HAD_BIT;
   localparam integer XW = `SFJ_XNUM_W;
   localparam integer LANE_W = OW / `SFJ_OUT_LANES;
   localparam integer WORD_W = 32;
@@ -85,6 +93,7 @@ module sfj_tx (
   reg  [            PTR_W-1:0] read_ptr_reg;
   wire [          ENTRY_W-1:0] entry;
   wire [            LANES-1:0] lane_error;
+  wire [      LAYER_LANES-1:0] column_error;
 
   // Frame sequencing
   wire                         arm;
@@ -187,6 +196,9 @@ module sfj_tx (
   assign entry = ring_reg[read_ptr_reg];
   assign lane_error = entry[0+:LANES] | entry[LANES+:LANES] | entry[2*LANES+:LANES];
 
+  // Flag a column when either of its layers was zeroed or failed its CRC
+  assign column_error = lane_error[0+:LAYER_LANES] | lane_error[HAD_LANE0+:LAYER_LANES];
+
   always @(posedge clk) begin
     if (s_flags_valid) begin
       ring_reg[write_ptr_reg] <= {s_flags_xnum, s_flags_crc, s_flags_mism, s_flags_miss};
@@ -216,7 +228,7 @@ module sfj_tx (
         localparam integer REACH = `SFJ_HALF(s) + 2;
         localparam integer LOW = CORE_FIRST + x - REACH;
         always @* begin
-          reach_next[s*CORE_COLS+x] = |lane_error[LOW+:2*REACH+1];
+          reach_next[s*CORE_COLS+x] = |column_error[LOW+:2*REACH+1];
         end
       end
     end
@@ -291,11 +303,13 @@ module sfj_tx (
   // Lay out the header and the sums
   always @* begin : lay_out
     integer size;
+    integer kind;
     header_beat = {OW{1'b0}};
     header_beat[0+:XW] = entry[3*LANES+:XW];
-    header_beat[LANE_W+:LANES] = entry[0+:LANES];
-    header_beat[2*LANE_W+:LANES] = entry[LANES+:LANES];
-    header_beat[3*LANE_W+:LANES] = entry[2*LANES+:LANES];
+    for (kind = 0; kind < 3; kind = kind + 1) begin
+      header_beat[(kind+1)*LANE_W+:LAYER_LANES] = entry[kind*LANES+:LAYER_LANES];
+      header_beat[(kind+1)*LANE_W+HAD_BIT+:LAYER_LANES] = entry[kind*LANES+HAD_LANE0+:LAYER_LANES];
+    end
     sums_beat = {OW{1'b0}};
     for (size = 0; size < NS; size = size + 1) begin
       sums_beat[size*LANE_W+:SUM_W] = total_sum[size*SUM_W+:SUM_W];
@@ -311,9 +325,9 @@ module sfj_tx (
     mht_x_beat = {OW{1'b0}};
     mht_y_beat = {OW{1'b0}};
     for (size = 0; size < NS; size = size + 1) begin
-      mht_x_beat[size*LANE_W+:MHT_W] = s_mht_x[size*MHT_W+:MHT_W];
+      mht_x_beat[size*LANE_W+:MHT_W]   = s_mht_x[size*MHT_W+:MHT_W];
       mht_x_beat[size*LANE_W+LANE_W-1] = s_mht_sat[size];
-      mht_y_beat[size*LANE_W+:MHT_W] = s_mht_y[size*MHT_W+:MHT_W];
+      mht_y_beat[size*LANE_W+:MHT_W]   = s_mht_y[size*MHT_W+:MHT_W];
     end
   end
 
@@ -371,3 +385,7 @@ module sfj_tx (
   assign m_out_spy_slot = frame_tok_reg[`SFJ_TOK_SPY_SLOT];
 
 endmodule
+
+// verilog_format: off
+`pragma diagnostic pop
+// verilog_format: on
