@@ -26,6 +26,7 @@ module sfj_merge_cov (
     input logic [           `SFM_PORTS-1:0] rx_status_present,
     input logic [           `SFM_PORTS-1:0] rx_status_excluded,
     input logic [           `SFM_PORTS-1:0] rx_status_bad,
+    input logic [           `SFM_PORTS-1:0] rx_status_halo,
     input logic                             sum_mht_valid,
     input logic [`SFM_SIZES*`SFM_MHT_W-1:0] sum_mht_x,
     input logic [`SFM_SIZES*`SFM_MHT_W-1:0] sum_mht_y
@@ -185,6 +186,54 @@ module sfj_merge_cov (
 
   c_valid_fall_b11 :
   cover property (@(posedge clk) disable iff (!rst_n) since == 5'd11 && |valid_fall);
+
+  // Column flags from one layer's lane
+  // Lanes 1 to 3 of beat 0 hold EM lane c in bit c and hadronic lane c in
+  // bit 32+c. A port that is not included reads zero here.
+  localparam int LANE_W = `SFM_LANE_W;
+  localparam int COLS = 28;
+  localparam int HAD_BIT = 32;
+
+  logic flag_had_only;
+  logic [PORTS-1:0] em_halo_now;
+  logic [PORTS-1:0] had_halo_now;
+  logic [PORTS-1:0] em_halo;
+  logic [PORTS-1:0] had_halo;
+
+  always_comb begin
+    logic em_bit;
+    logic had_bit;
+    flag_had_only = 1'b0;
+    em_halo_now   = '0;
+    had_halo_now  = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      for (int lane = 1; lane < 4; lane++) begin
+        for (int c = 0; c < COLS; c++) begin
+          em_bit  = rx_beat_data[p*BEAT_W+lane*LANE_W+c];
+          had_bit = rx_beat_data[p*BEAT_W+lane*LANE_W+HAD_BIT+c];
+          if (c >= `SFM_CORE_FIRST && c < `SFM_CORE_FIRST + `SFM_CORE_COLS) begin
+            if (had_bit && !em_bit) flag_had_only = 1'b1;
+          end else begin
+            if (em_bit) em_halo_now[p] = 1'b1;
+            if (had_bit) had_halo_now[p] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rx_beat_valid && rx_beat_index == 4'd0) begin
+      em_halo  <= em_halo_now;
+      had_halo <= had_halo_now;
+    end
+  end
+
+  c_flag_had_only :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_beat_valid && rx_beat_index == 4'd0 && flag_had_only);
+
+  c_halo_had_only :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_status_valid && |(rx_status_halo & had_halo & ~em_halo));
 
   // Unsorted lists of included ports
   logic [BEAT_W*PORTS-1:0] rx_beat_data_q;
@@ -397,6 +446,7 @@ bind sfj_merge sfj_merge_cov u_sfj_merge_cov (
     .rx_status_present (u_rx.m_status_present),
     .rx_status_excluded(u_rx.m_status_excluded),
     .rx_status_bad     (u_rx.m_status_bad),
+    .rx_status_halo    (u_rx.m_status_halo),
     .sum_mht_valid     (u_sum.m_mht_valid),
     .sum_mht_x         (u_sum.m_mht_x),
     .sum_mht_y         (u_sum.m_mht_y)

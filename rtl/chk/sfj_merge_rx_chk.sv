@@ -29,6 +29,11 @@ module sfj_merge_rx_chk (
   localparam int IW = `SFM_BEAT_IDX_W;
   localparam logic [IW-1:0] BEAT_LAST = IW'(`SFM_BEATS - 1);
   localparam int STATUS_AFTER = `SFM_BEATS;
+  localparam int LW = `SFM_LANE_W;
+  localparam int COLS = 28;
+  localparam int HAD_BIT = 32;
+  localparam int CORE_FIRST = `SFM_CORE_FIRST;
+  localparam int CORE_LAST = `SFM_CORE_FIRST + `SFM_CORE_COLS - 1;
 
   // Hold off checks in reset and in the first clock after it
   // quiet_n changes at the falling edge, so every simulator reads the same
@@ -58,6 +63,28 @@ module sfj_merge_rx_chk (
     for (int port = 0; port < PORTS; port++) begin
       stray_word[port] = !m_included[port] && m_beat_data[port*BW+:BW] != '0;
     end
+  end
+
+  // Find the halo errors of beat 0 in either layer
+  // A halo lane is a column outside 6 to 21, and its hadronic lane sits
+  // 32 bits above its EM lane in lanes 1 to 3.
+  logic [PORTS-1:0] halo_now;
+  logic [PORTS-1:0] halo_slot;
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      halo_now[port] = 1'b0;
+      for (int lane = 1; lane < 4; lane++) begin
+        for (int c = 0; c < COLS; c++) begin
+          if ((c < CORE_FIRST || c > CORE_LAST) &&
+              (m_beat_data[port*BW+lane*LW+c] || m_beat_data[port*BW+lane*LW+HAD_BIT+c]))
+            halo_now[port] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (m_beat_valid && m_beat_index == '0) halo_slot <= halo_now;
   end
 
   wire in_slot = m_beat_valid && m_beat_index != BEAT_LAST;
@@ -130,6 +157,8 @@ module sfj_merge_rx_chk (
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_status_valid |-> ((m_status_bad | m_status_halo) & ~$past(
       m_included
   )) == '0);
+  a_halo_both_layers :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_status_valid |-> m_status_halo == halo_slot);
   a_offsets_in_range :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_status_valid |-> offsets_in_range(
       m_status_offset_valid, m_status_offset

@@ -6,6 +6,7 @@ module sfj_merge_tx_chk (
     input wire                       rst_n,
     input wire                       s_beat_valid,
     input wire [`SFM_BEAT_IDX_W-1:0] s_beat_index,
+    input wire [      `SFM_IN_W-1:0] s_beat_data,
     input wire                       s_status_valid,
     input wire                       s_list_valid,
     input wire [                1:0] s_list_size,
@@ -39,6 +40,12 @@ module sfj_merge_tx_chk (
   localparam logic [3:0] ZERO_BEAT = 4'd10;
   localparam logic [3:0] CRC_BEAT = `SFM_BEAT_CRC;
   localparam logic [AGE_W-1:0] AGE_NEVER = '1;
+  localparam int PORTS = `SFM_PORTS;
+  localparam int LANE_W = `SFM_LANE_W;
+  localparam int CORE_FIRST = `SFM_CORE_FIRST;
+  localparam int CORE_COLS = `SFM_CORE_COLS;
+  localparam int HAD_BIT = 32;
+  localparam int FLAGS_AGE = HEADER_AGE + 1;
 
   wire beat_header = s_beat_valid && s_beat_index == `SFM_BEAT_HEADER;
 
@@ -101,10 +108,32 @@ module sfj_merge_tx_chk (
   a_idle_after_reset :
   assert property (@(posedge clk) !rst_n |=> !m_out_valid && !m_out_first && m_out_data == '0);
 
+  // Merge the column flags of both layers from beat 0 of the ports
+  // Bit 16p+c of lanes 1 to 3 is the OR of the EM and hadronic lanes of
+  // column 6+c of port p.
+  logic [3*LANE_W-1:0] merged_flags;
+  always_comb begin
+    merged_flags = '0;
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int p = 0; p < PORTS; p++) begin
+        for (int c = 0; c < CORE_COLS; c++) begin
+          merged_flags[kind*LANE_W+p*CORE_COLS+c] =
+              s_beat_data[p*BEAT_W+(kind+1)*LANE_W+CORE_FIRST+c] |
+              s_beat_data[p*BEAT_W+(kind+1)*LANE_W+HAD_BIT+CORE_FIRST+c];
+        end
+      end
+    end
+  end
+
   // Check that beat 0 follows the kept lane flags
   a_flags_of_slot :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) beat_enable_reg[`SFM_BEAT_HEADER] |-> $past(
       beat_header, HEADER_AGE
+  ));
+
+  a_flags_both_layers :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_out_first |-> m_out_data[LANE_W+:3*LANE_W] == $past(
+      merged_flags, FLAGS_AGE
   ));
 
   // Check that each list is on the bus for its beats
@@ -140,6 +169,7 @@ bind sfj_merge_tx sfj_merge_tx_chk u_sfj_merge_tx_chk (
     .rst_n          (rst_n),
     .s_beat_valid   (s_beat_valid),
     .s_beat_index   (s_beat_index),
+    .s_beat_data    (s_beat_data),
     .s_status_valid (s_status_valid),
     .s_list_valid   (s_list_valid),
     .s_list_size    (s_list_size),

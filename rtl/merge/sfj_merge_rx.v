@@ -35,7 +35,11 @@ module sfj_merge_rx (
   localparam [IW-1:0] BEAT_FIRST = 4'd0;
   localparam [IW-1:0] BEAT_LAST = `SFM_BEATS - 1;
   localparam [CW-1:0] CRC_SEED = `SFM_CRC_SEED;
-  localparam [LW-1:0] HALO_MASK = {{(LW - 28) {1'b0}}, `SFM_HALO_MASK};
+  localparam integer HAD_BIT = 32;
+
+  // Halo lanes of both layers, EM lane i in bit i and hadronic lane i in bit 32+i
+  localparam [HAD_BIT-1:0] LAYER_HALO = {{(HAD_BIT - 28) {1'b0}}, `SFM_HALO_MASK};
+  localparam [LW-1:0] HALO_MASK = {{(LW - 2 * HAD_BIT) {1'b0}}, LAYER_HALO, LAYER_HALO};
 
   // Delayed words
   wire [   PORTS*BW-1:0] tap_data;

@@ -66,8 +66,10 @@ module sfj_merge_tx (
   localparam integer BEAT_MHT_Y = `SFM_BEAT_MHT_Y;
   localparam integer BEAT_CRC = `SFM_BEAT_CRC;
 
-  // Lane flags of beat 0, bits 6 to 21 of lanes 1 to 3 of each port
+  // Lane flags of beat 0, bits 6 to 21 of lanes 1 to 3 of each port, with
+  // the hadronic lane of a column 32 bits above its EM lane
   localparam integer FLAG_LOW = 6;
+  localparam integer HAD_BIT = 32;
   localparam integer FLAG_COLS = 16;
   localparam integer FLAG_LANES = 3;
   localparam integer FLAGS_W = FLAG_LANES * NP * FLAG_COLS;
@@ -124,7 +126,8 @@ module sfj_merge_tx (
     for (f = 0; f < FLAG_LANES; f = f + 1) begin : g_flag_lane
       for (p = 0; p < NP; p = p + 1) begin : g_port
         assign flags[(f*NP+p)*FLAG_COLS+:FLAG_COLS] =
-            s_beat_data[p*OW+(f+1)*LANE_W+FLAG_LOW+:FLAG_COLS];
+            s_beat_data[p*OW+(f+1)*LANE_W+FLAG_LOW+:FLAG_COLS] |
+            s_beat_data[p*OW+(f+1)*LANE_W+HAD_BIT+FLAG_LOW+:FLAG_COLS];
       end
     end
   endgenerate
