@@ -6,6 +6,8 @@ rtl/ttc/sfj_ttc.v
 rtl/cond/sfj_cond.v
 rtl/sat/sfj_sat_table.v
 rtl/sat/sfj_sat.v
+rtl/clu/sfj_clu_win.v
+rtl/clu/sfj_clu_max.v
 rtl/lbuf/sfj_lbuf_select.v
 rtl/lbuf/sfj_lbuf.v
 rtl/win/sfj_win_size.v
@@ -16,6 +18,8 @@ rtl/sort/sfj_sort_compact.v
 rtl/sort/sfj_sort_bitonic_level.v
 rtl/sort/sfj_sort_bitonic.v
 rtl/sort/sfj_sort_merge.v
+rtl/sort/sfj_clu_sort.v
+rtl/clu/sfj_clu_tx.v
 rtl/pu/sfj_pu_recip.v
 rtl/pu/sfj_pu_row.v
 rtl/pu/sfj_pu.v
