@@ -1,11 +1,17 @@
 // Netlist control output checker
 `timescale 1ns / 1ps
 
-module sfj_gate_chk (
+// The cluster frame's controls are checked only where CLUSTER_FRAME is set,
+// because the merger has no such outputs and leaves those ports open.
+module sfj_gate_chk #(
+    parameter bit CLUSTER_FRAME = 1'b0
+) (
     input wire clk,
     input wire rst_n,
     input wire m_out_valid,
     input wire m_out_first,
+    input wire m_clu_valid,
+    input wire m_clu_first,
     input wire s_apb_pready,
     input wire s_apb_pslverr
 );
@@ -17,7 +23,13 @@ module sfj_gate_chk (
   int unsigned clock;
 
   wire checking = released || rst_n === 1'b1;
-  wire [3:0] controls = {m_out_valid, m_out_first, s_apb_pready, s_apb_pslverr};
+  wire [5:0] controls = {
+    CLUSTER_FRAME ? {m_clu_valid, m_clu_first} : 2'b00,
+    m_out_valid,
+    m_out_first,
+    s_apb_pready,
+    s_apb_pslverr
+  };
 
   // Count the clocks from the first release of reset on
   always @(posedge clk) begin
@@ -44,6 +56,14 @@ module sfj_gate_chk (
   a_out_first_known :
   assert property (@(posedge clk) checking |-> !$isunknown(m_out_first))
   else $error("gate: m_out_first is %b after reset", $sampled(m_out_first));
+  if (CLUSTER_FRAME) begin : g_cluster_frame
+    a_clu_valid_known :
+    assert property (@(posedge clk) checking |-> !$isunknown(m_clu_valid))
+    else $error("gate: m_clu_valid is %b after reset", $sampled(m_clu_valid));
+    a_clu_first_known :
+    assert property (@(posedge clk) checking |-> !$isunknown(m_clu_first))
+    else $error("gate: m_clu_first is %b after reset", $sampled(m_clu_first));
+  end
   a_apb_pready_known :
   assert property (@(posedge clk) checking |-> !$isunknown(s_apb_pready))
   else $error("gate: s_apb_pready is %b after reset", $sampled(s_apb_pready));
