@@ -4,15 +4,18 @@ import zlib
 
 import numpy as np
 
-LANES = 28
+COLUMNS = 28
+HAD_LANE0 = 28
+LANES = 56
 ROWS = 40
 SLOT_CLOCKS = 12
 MAX_SKEW = 6
 HEADER_MARKER = 0xA5
 TRAILER_MARKER = 0x5A
-EVENT_TITLE = "sfj-events 1"
+EVENT_TITLE = "sfj-events 2"
 COUNTER_KINDS = ("miss", "mism", "crc")
 COUNT_MAX = 0xFFFF
+LANE_OPTIONS = ("skew", "hdrx", "hdrm", "trlm", "crcbad", "off")
 
 
 class Slot:
@@ -348,3 +351,74 @@ def build_streams(events):
         streams.words[clocks, lanes[sending, None]] = frames[k, sending]
     streams.words[streams.clocks :] = 0
     return streams
+
+
+# Two layers
+
+def column_lanes(column):
+    """EM and hadronic lane of a sector column."""
+    return column, HAD_LANE0 + column
+
+
+def split_towers(towers, rng):
+    """Split 28-column tower words into EM and hadronic layers, columns 0 to 27 EM then 28 to 55 hadronic.
+
+    The jet path reads min(EM + HAD, 1023) with the bad bits ORed, so the
+    split keeps every jet result of the unsplit plane: a saturated tower
+    keeps 0x3FF in one layer beside any ET in the other, and the bad bit and
+    the spare bit 11 land in either layer or both.
+    """
+    towers = np.asarray(towers, np.int64)
+    if towers.shape[-1] != COLUMNS:
+        raise ValueError(f"split_towers takes {COLUMNS} columns, got {towers.shape[-1]}")
+    et = towers & 0x3FF
+    shape = et.shape
+
+    # Share the ET, a quarter all EM, a quarter all hadronic
+    share = rng.integers(0, 4, shape)
+    fraction = rng.random(shape)
+    em = np.where(share == 0, et, np.where(share == 1, 0, np.floor(fraction * (et + 1)).astype(np.int64)))
+    em = np.minimum(em, et)
+    had = et - em
+
+    # Keep 0x3FF whole in one layer of a saturated tower
+    saturated = et == 0x3FF
+    to_em = rng.random(shape) < 0.5
+    other = np.where(rng.random(shape) < 0.5, 0, rng.integers(0, 0x400, shape))
+    em = np.where(saturated, np.where(to_em, 0x3FF, other), em)
+    had = np.where(saturated, np.where(to_em, other, 0x3FF), had)
+
+    # Place the bad bit and the spare bit
+    for bit in (10, 11):
+        flag = (towers >> bit) & 1
+        where = rng.integers(0, 3, shape)
+        em |= np.where(where != 1, flag, 0) << bit
+        had |= np.where(where != 0, flag, 0) << bit
+    return np.concatenate([em, had], axis=-1).astype(np.uint16)
+
+
+def jet_towers(layers):
+    """Tower words as the jet path reads them, from EM columns 0 to 27 and hadronic 28 to 55."""
+    layers = np.asarray(layers, np.int64)
+    em, had = layers[..., :COLUMNS], layers[..., COLUMNS:]
+    total = np.minimum((em & 0x3FF) + (had & 0x3FF), 0x3FF)
+    bad = ((em | had) >> 10) & 1
+    return total | bad << 10
+
+
+def column_error(events, slot, column, what, value=None):
+    """Apply a lane option to both lanes of a column, as a LANE record would."""
+    if what not in LANE_OPTIONS:
+        raise ValueError(f"unknown lane option {what}")
+    lanes = list(column_lanes(column))
+    if what in ("crcbad", "off"):
+        getattr(events, what)[slot, lanes] = True if value is None else bool(value)
+    else:
+        getattr(events, what)[slot, lanes] = value
+
+
+def mirror_columns(events, slots=slice(None)):
+    """Copy every lane option of the EM lanes to the hadronic lanes of the same columns."""
+    for what in LANE_OPTIONS:
+        array = getattr(events, what)
+        array[slots, HAD_LANE0 : HAD_LANE0 + COLUMNS] = array[slots, :COLUMNS]
