@@ -16,7 +16,10 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import sfj_events  # noqa: E402
 
-LANES = 28
+COLUMNS = 28
+LANES = 56
+HAD_LANE0 = 28
+FLAGS_HAD_BIT = 32
 ROWS = 40
 SIZES = 3
 HALF = (2, 3, 4)
@@ -49,10 +52,12 @@ MARKER_ERROR_DELAY = range(2, 5)
 LATENCY_DELAY = range(0, 4)
 WRAP_DELAY = range(0, 3)
 
-RECIPROCAL = np.array([0] + [((1 << 27) // n + 1) // 2 for n in range(1, LANES + 1)], np.int64)
+RECIPROCAL = np.array([0] + [((1 << 27) // n + 1) // 2 for n in range(1, COLUMNS + 1)], np.int64)
+
+EXPECT_TITLE = "sfj-expect 2"
 
 # Registers
-ID_VALUE = 0x53464A03
+ID_VALUE = 0x53464A04
 ORBIT_LEN_RESET = 3564
 LATENCY_RESET = 0x0000FF00
 SPY_CTRL_MASK = 0x0FFF0073
@@ -67,6 +72,28 @@ WIN_HEIGHT = 0x0064
 HEIGHT_RESET = 0x00000432
 HEIGHT_MAX = 6
 HEIGHT_MASK = 0xFFF
+
+# Layer noise cuts and cluster thresholds
+NOISE_EM = 0x00A0
+NOISE_HAD = 0x00A4
+ROI_THR = 0x00A8
+EG_THR = 0x00AC
+EG_HAD_VETO = 0x00B0
+EG_EM_ISO = 0x00B4
+EG_HAD_ISO = 0x00B8
+TAU_THR = 0x00BC
+TAU_EM_ISO = 0x00C0
+CLUSTER_REGISTERS = {
+    NOISE_EM: (0x3FF, 0), NOISE_HAD: (0x3FF, 0), ROI_THR: (0x1FFF, 10), EG_THR: (0x7FF, 10),
+    EG_HAD_VETO: (0xFFF, 0xFFF), EG_EM_ISO: (0x3FFF, 0), EG_HAD_ISO: (0x3FFF, 0), TAU_THR: (0x1FFF, 10),
+    TAU_EM_ISO: (0x3FFF, 0),
+}
+
+# Cluster anchors: core columns 6 to 21 and their neighbour columns 5 and 22
+ANCHOR_FIRST = CORE_FIRST - 1
+ANCHOR_COLS = CORE_COLS + 2
+CLUSTER_LISTS = 2
+CLUSTER_ET_MAX = (1 << 13) - 1
 
 # Missing HT in beats 8 (x and the saturated flag) and 9 (y)
 MHT_BITS = 33
@@ -94,31 +121,38 @@ def shadow_layout():
     for i in range(240):
         layout[0x400 + 4 * i] = (0xFFF, 0x400)
     layout[WIN_HEIGHT] = (HEIGHT_MASK, HEIGHT_RESET)
+    layout.update(CLUSTER_REGISTERS)
     return layout
 
 
 SHADOW = shadow_layout()
 SHADOW_RESET = {addr: reset for addr, (mask, reset) in SHADOW.items()}
-COUNTER_BASES = {0x800: 0, 0x880: 1, 0x900: 2}
-READ_ONLY = {0x0000, 0x0008, 0x0010, 0x0014, 0x0018, 0x001C, 0x0A08} | {0x0A10 + 4 * i for i in range(8)}
+COUNTER_BASES = {0x800: 0, 0x900: 1, 0xA00: 2}
+READ_ONLY = {0x0000, 0x0008, 0x0010, 0x0014, 0x0018, 0x001C, 0x0C08} | {0x0C10 + 4 * i for i in range(8)}
+
+
+def counter_place(addr):
+    """(kind, lane) of a lane counter address."""
+    base = addr & 0xF00
+    return COUNTER_BASES[base], (addr - base) // 4
 
 
 def classify(addr):
     """Register kind of a word address, or None when it is not in the map."""
-    if addr in (0x0004, 0x0A04):
+    if addr in (0x0004, 0x0C04):
         return "command"
     if addr in READ_ONLY:
         return "ro"
-    if addr in (0x000C, 0x0A00, 0x0A0C):
+    if addr in (0x000C, 0x0C00, 0x0C0C):
         return "rw"
     if addr in SHADOW:
         return "shadow"
     for base in COUNTER_BASES:
         if base <= addr < base + 4 * LANES:
             return "counter"
-    if 0x8000 <= addr < 0x8000 + 256 * 96 and (addr & 0xFF) < 4 * 42:
+    if SPY_IN_FIRST <= addr < SPY_IN_FIRST + SPY_IN_STRIDE * SPY_ROWS and (addr % SPY_IN_STRIDE) < 4 * SPY_IN_WORDS:
         return "spy memory"
-    if 0xE000 <= addr < 0xE000 + 32 * 96:
+    if SPY_OUT_FIRST <= addr < SPY_OUT_FIRST + SPY_OUT_STRIDE * SPY_ROWS:
         return "spy memory"
     return None
 
@@ -143,15 +177,18 @@ class Ambiguous(Exception):
 # Spy
 SPY_SLOTS = 8
 SPY_BEATS = 12
-SPY_IN_WORDS = 42
-SPY_OUT_WORDS = 8
-SPY_CTRL = 0x0A00
-SPY_CMD = 0x0A04
-SPY_STATUS = 0x0A08
-SPY_PLAY = 0x0A0C
-SPY_TAG_FIRST = 0x0A10
-SPY_IN_FIRST = 0x8000
+SPY_ROWS = SPY_SLOTS * SPY_BEATS
+SPY_IN_WORDS = 84
+SPY_OUT_WORDS = 16
+SPY_CTRL = 0x0C00
+SPY_CMD = 0x0C04
+SPY_STATUS = 0x0C08
+SPY_PLAY = 0x0C0C
+SPY_TAG_FIRST = 0x0C10
+SPY_IN_FIRST = 0x2000
+SPY_IN_STRIDE = 512
 SPY_OUT_FIRST = 0xE000
+SPY_OUT_STRIDE = 64
 # APB access timing in clocks: the decision clock follows the setup clock
 DECISION_DELAY = 1
 WAIT_STATES = 1
@@ -176,9 +213,9 @@ def spy_memory_place(addr):
     """('in' or 'out', row, word) of a spy memory address in the map."""
     if addr >= SPY_OUT_FIRST:
         offset = addr - SPY_OUT_FIRST
-        return "out", offset // 32, (offset % 32) // 4
+        return "out", offset // SPY_OUT_STRIDE, (offset % SPY_OUT_STRIDE) // 4
     offset = addr - SPY_IN_FIRST
-    return "in", offset // 256, (offset % 256) // 4
+    return "in", offset // SPY_IN_STRIDE, (offset % SPY_IN_STRIDE) // 4
 
 
 class SpySnapshot:
@@ -551,13 +588,22 @@ class Config:
         self.cnt_thr = [[r[0x70 + 16 * s + 4 * k] for k in range(4)] for s in range(SIZES)]
         self.edges = np.array([[r[0x100 + 32 * s + 4 * e] for e in range(7)] for s in range(SIZES)], np.int64)
         bits = np.array([(r[0x200 + 4 * w] >> b) & 1 for w in range(35) for b in range(32)], bool)
-        self.mask = bits.reshape(ROWS, LANES)
+        self.mask = bits.reshape(ROWS, COLUMNS)
         self.coef = np.array([r[0x400 + 4 * i] for i in range(240)], np.int64)
         self.mht_cos_codes = [r[MHT_COS_FIRST + 4 * c] for c in range(CORE_COLS)]
         self.mht_sin_codes = [r[MHT_SIN_FIRST + 4 * c] for c in range(CORE_COLS)]
         self.mht_cos = signed_entries(self.mht_cos_codes)
         self.mht_sin = signed_entries(self.mht_sin_codes)
         self.height = height_fields(r[WIN_HEIGHT])
+        self.noise_em = r[NOISE_EM]
+        self.noise_had = r[NOISE_HAD]
+        self.roi_thr = r[ROI_THR]
+        self.eg_thr = r[EG_THR]
+        self.eg_had_veto = r[EG_HAD_VETO]
+        self.eg_em_iso = r[EG_EM_ISO]
+        self.eg_had_iso = r[EG_HAD_ISO]
+        self.tau_thr = r[TAU_THR]
+        self.tau_em_iso = r[TAU_EM_ISO]
 
 
 def signed_entries(codes):
@@ -610,6 +656,31 @@ class Windows:
     def __init__(self, *values):
         for name, value in zip(self.__slots__, values):
             setattr(self, name, value)
+
+
+class ClusterPart:
+    """Cluster quantities of every anchor of columns 5 to 22 over a chunk of crossings, kept for clu_check."""
+
+    __slots__ = ("chunk", "em_et", "had_et", "e2", "h2", "ei", "hi", "ec")
+
+    def __init__(self, *values):
+        for name, value in zip(self.__slots__, values):
+            setattr(self, name, value)
+
+
+def jet_tower_words(layers):
+    """Tower words of the jet path, min(EM + HAD, 1023) with the bad bits ORed, from raw layers."""
+    layers = np.asarray(layers, np.int64)
+    em, had = layers[:, 0], layers[:, 1]
+    return np.minimum((em & 0x3FF) + (had & 0x3FF), 0x3FF) | (((em | had) >> 10) & 1) << 10
+
+
+def flag_words(flags):
+    """Beat 0 flag lanes from 56 lane flags, EM lane i in bit i and hadronic lane i in bit 32+i."""
+    weights = np.uint64(1) << np.arange(COLUMNS, dtype=np.uint64)
+    em = (flags[:, :COLUMNS].astype(np.uint64) * weights).sum(axis=1)
+    had = (flags[:, HAD_LANE0:].astype(np.uint64) * weights).sum(axis=1)
+    return em | had << np.uint64(FLAGS_HAD_BIT)
 
 
 class Crossing:
@@ -1126,7 +1197,8 @@ class Model:
         receivers = self.receivers
         frames = receivers.frames[index]
         entered = receivers.entered[index]
-        self.towers = self.delivered_towers(index)
+        self.layers = self.delivered_layers(index)
+        self.towers = jet_tower_words(self.layers)
 
         # Lane CRC and trailer marker
         badcrc = np.zeros((count, LANES), bool)
@@ -1145,7 +1217,10 @@ class Model:
         self.mismatch = receivers.mismatch[index]
         self.badcrc = badcrc
         self.out = np.zeros((count, 12, 4), np.uint64)
+        self.clu_out = np.zeros((count, 12, 4), np.uint64)
         self.results = [None] * count
+        self.clusters = [None] * count
+        self.cluster_parts = []
         self.colsums = np.zeros((count, SIZES, CORE_COLS), np.int64)
         self.densities = np.zeros((count, ROWS), np.int64)
         self.windows = {}
@@ -1156,38 +1231,53 @@ class Model:
             for chunk in np.array_split(group, max(1, len(group) // 2000)):
                 self._process(chunk, self.configs[config_id])
 
-        # Frame CRC
-        payload = words_to_bytes(self.out[:, :11, :].reshape(count, 44), 8)
-        crc = crc32_rows(payload)
-        reference = np.fromiter((zlib.crc32(row.tobytes()) for row in payload), np.uint32, count)
-        if not np.array_equal(crc, reference):
-            raise AssertionError("frame CRC: the table CRC and zlib disagree")
-        self.checks["frame CRCs against zlib"] = count
-        self.out[:, 11, 0] = crc.astype(np.uint64)
+        # Frame CRCs
+        for frames, name in ((self.out, "frame"), (self.clu_out, "cluster frame")):
+            payload = words_to_bytes(frames[:, :11, :].reshape(count, 44), 8)
+            crc = crc32_rows(payload)
+            reference = np.fromiter((zlib.crc32(row.tobytes()) for row in payload), np.uint32, count)
+            if not np.array_equal(crc, reference):
+                raise AssertionError(f"{name} CRC: the table CRC and zlib disagree")
+            self.checks[f"{name} CRCs against zlib"] = count
+            frames[:, 11, 0] = crc.astype(np.uint64)
+
+    def delivered_layers(self, index):
+        """Raw tower words by crossing, layer (0 EM, 1 hadronic), row and column as the datapath gets them."""
+        data = self.receivers.frames[index][:, :, 1:11]
+        towers = np.zeros((len(index), LANES, 10, 4), np.int16)
+        for m in range(4):
+            towers[:, :, :, m] = ((data >> np.uint64(12 * m)) & np.uint64(0xFFF)).astype(np.int16)
+        towers = np.where(self.receivers.entered[index][:, :, None], towers.reshape(len(index), LANES, ROWS), 0)
+        return towers.reshape(len(index), 2, COLUMNS, ROWS).transpose(0, 1, 3, 2)
 
     def delivered_towers(self, index):
-        """Raw tower words by crossing, row and column as the datapath gets them."""
-        data = self.receivers.frames[index][:, :, 1:11]
-        towers = np.zeros((len(index), LANES, 10, 4), np.int64)
-        for m in range(4):
-            towers[:, :, :, m] = ((data >> np.uint64(12 * m)) & np.uint64(0xFFF)).astype(np.int64)
-        towers = towers.reshape(len(index), LANES, ROWS).transpose(0, 2, 1)
-        return np.where(self.receivers.entered[index][:, None, :], towers, 0)
+        """Tower words by crossing, row and column as the jet path reads them (see jet_tower_words)."""
+        return jet_tower_words(self.delivered_layers(index))
 
     def _process(self, chunk, config):
-        raw = self.towers[chunk]
+        layers = self.layers[chunk].astype(np.int64)
         n = len(chunk)
 
-        # Conditioning
-        et = raw & 0x3FF
+        # Condition the jet tower from the sum of both layers
+        em_raw, had_raw = layers[:, 0], layers[:, 1]
+        em_et, had_et = em_raw & 0x3FF, had_raw & 0x3FF
+        total = em_et + had_et
         masked = config.mask[None]
-        saturated = (et == 0x3FF) & ~masked
-        bad = ((raw >> 10) & 1).astype(bool) & ~masked
-        et = np.where(masked | (et < config.noise), 0, et)
+        saturated = ((em_et == 0x3FF) | (had_et == 0x3FF) | (total >= 0x3FF)) & ~masked
+        em_bad = ((em_raw >> 10) & 1).astype(bool) & ~masked
+        had_bad = ((had_raw >> 10) & 1).astype(bool) & ~masked
+        bad = em_bad | had_bad
+        et = np.where(masked | (total < config.noise), 0, np.minimum(total, 0x3FF))
+
+        # Condition each layer for the clusters
+        em_sat = (em_et == 0x3FF) & ~masked
+        had_sat = (had_et == 0x3FF) & ~masked
+        em_et = np.where(masked | (em_et < config.noise_em), 0, em_et)
+        had_et = np.where(masked | (had_et < config.noise_had), 0, had_et)
 
         # Summed-area tables, the sums held modulo 2^17
         def table(values):
-            area = np.zeros((n, ROWS + 1, LANES + 1), np.int64)
+            area = np.zeros((n, ROWS + 1, COLUMNS + 1), np.int64)
             area[:, 1:, 1:] = values.cumsum(axis=1).cumsum(axis=2)
             return area % TABLE_MODULUS
 
@@ -1206,8 +1296,9 @@ class Model:
         prefix[:, 1:] = density.cumsum(axis=1)
         self.densities[chunk] = density
 
-        error_columns = self.missing[chunk] | self.mismatch[chunk] | self.badcrc[chunk]
-        error_prefix = np.zeros((n, LANES + 1), np.int64)
+        error_lanes = self.missing[chunk] | self.mismatch[chunk] | self.badcrc[chunk]
+        error_columns = error_lanes[:, :COLUMNS] | error_lanes[:, HAD_LANE0:]
+        error_prefix = np.zeros((n, COLUMNS + 1), np.int64)
         error_prefix[:, 1:] = error_columns.cumsum(axis=1)
 
         for s in range(SIZES):
@@ -1260,7 +1351,7 @@ class Model:
 
             # Suspect from bad towers and the column reach
             low = np.maximum(x - h - 2, 0)
-            high = np.minimum(x + h + 2, LANES - 1) + 1
+            high = np.minimum(x + h + 2, COLUMNS - 1) + 1
             reach_errors = error_prefix[ci, high] - error_prefix[ci, low]
             suspect = has_bad[ci, row, wc] | (reach_errors > 0)
 
@@ -1315,13 +1406,115 @@ class Model:
                 for local in range(n):
                     self.results[chunk[local]][s] = np.zeros((0, 8), np.int64)
 
-        # Header beat
+        # Header beat of both frames
         xnum = np.array([self.live[i].xnum for i in chunk], np.uint64)
         self.out[chunk, 0, 0] = xnum
-        weights = (np.uint64(1) << np.arange(LANES, dtype=np.uint64))
-        self.out[chunk, 0, 1] = (self.missing[chunk].astype(np.uint64) * weights).sum(axis=1)
-        self.out[chunk, 0, 2] = (self.mismatch[chunk].astype(np.uint64) * weights).sum(axis=1)
-        self.out[chunk, 0, 3] = (self.badcrc[chunk].astype(np.uint64) * weights).sum(axis=1)
+        self.out[chunk, 0, 1] = flag_words(self.missing[chunk])
+        self.out[chunk, 0, 2] = flag_words(self.mismatch[chunk])
+        self.out[chunk, 0, 3] = flag_words(self.badcrc[chunk])
+        self.clu_out[chunk, 0] = self.out[chunk, 0]
+
+        self._clusters(chunk, config, em_et, had_et, em_sat, had_sat, em_bad | had_bad, error_columns)
+
+    def _clusters(self, chunk, config, em_et, had_et, em_sat, had_sat, bad, error_columns):
+        """e/γ and τ candidates, counts, lists and beats 1 to 5 of the cluster frame."""
+        n = len(chunk)
+
+        # Pad one row above and two below, so that rows outside 0 to 39 read as zero
+        def padded(values):
+            area = np.zeros((n, ROWS + 3, COLUMNS), values.dtype)
+            area[:, 1 : ROWS + 1] = values
+            return area
+
+        def tower(area, dr, dx):
+            """The tower at (r + dr, x + dx) of every anchor (r, x), x from 5 to 22."""
+            first = ANCHOR_FIRST + dx
+            return area[:, 1 + dr : 1 + dr + ROWS, first : first + ANCHOR_COLS]
+
+        def block(area, rows, cols, combine):
+            result = None
+            for dr in rows:
+                for dx in cols:
+                    part = tower(area, dr, dx)
+                    result = part.copy() if result is None else combine(result, part)
+            return result
+
+        core, ring = (0, 1), (-1, 0, 1, 2)
+        em, had = padded(em_et), padded(had_et)
+        e2 = block(em, core, core, np.add)
+        h2 = block(had, core, core, np.add)
+        ei = block(em, ring, ring, np.add) - e2
+        hi = block(had, ring, ring, np.add) - h2
+        ec = np.maximum.reduce([tower(em, 0, 0) + tower(em, 0, 1), tower(em, 1, 0) + tower(em, 1, 1),
+                                tower(em, 0, 0) + tower(em, 1, 0), tower(em, 0, 1) + tower(em, 1, 1)])
+        tc = ec + h2
+        roi_sum = e2 + h2
+        self.cluster_parts.append(ClusterPart(chunk, em_et.astype(np.int16), had_et.astype(np.int16),
+                                              *(q.astype(np.int16) for q in (e2, h2, ei, hi, ec))))
+
+        # Flags of the core and the window
+        em_sat_core = block(padded(em_sat), core, core, np.logical_or)
+        any_sat_core = em_sat_core | block(padded(had_sat), core, core, np.logical_or)
+        bad_window = block(padded(bad), ring, ring, np.logical_or)
+
+        # RoI: local maximum of R over the 8 neighbouring anchors, earlier ones beaten strictly
+        keys = np.full((n, ROWS + 2, ANCHOR_COLS), -1, np.int64)
+        keys[:, 1 : ROWS + 1] = roi_sum
+        inner = slice(1, ANCHOR_COLS - 1)
+        centre = roi_sum[:, :, inner]
+        roi = centre >= config.roi_thr
+        for dr in (-1, 0, 1):
+            for dx in (-1, 0, 1):
+                if dr == 0 and dx == 0:
+                    continue
+                neighbour = keys[:, 1 + dr : 1 + dr + ROWS, 1 + dx : ANCHOR_COLS - 1 + dx]
+                earlier = dr < 0 or (dr == 0 and dx < 0)
+                roi &= (centre > neighbour) if earlier else (centre >= neighbour)
+
+        # Select and flag both lists on the core anchors
+        e2, h2, ei, hi, ec, tc = (q[:, :, inner] for q in (e2, h2, ei, hi, ec, tc))
+        error_prefix = np.zeros((n, COLUMNS + 1), np.int64)
+        error_prefix[:, 1:] = error_columns.cumsum(axis=1)
+        x = np.arange(CORE_FIRST, CORE_FIRST + CORE_COLS)
+        reach = (error_prefix[:, x + 3] - error_prefix[:, x - 1]) > 0
+        suspect = bad_window[:, :, inner] | reach[:, None, :]
+        lists = (
+            (roi & (ec >= config.eg_thr) & (h2 <= config.eg_had_veto),
+             (ei <= config.eg_em_iso) & (hi <= config.eg_had_iso), ec, em_sat_core[:, :, inner]),
+            (roi & (tc >= config.tau_thr), ei <= config.tau_em_iso, tc, any_sat_core[:, :, inner]),
+        )
+
+        counts = np.zeros(n, np.uint64)
+        found = []
+        for kind, (candidate, isolated, et, sat) in enumerate(lists):
+            ci, row, col = np.nonzero(candidate)
+            column = col + CORE_FIRST
+            values = et[ci, row, col]
+            iso = isolated[ci, row, col].astype(np.int64)
+            word = (values | row << 13 | column << 19 | iso << 24 | sat[ci, row, col].astype(np.int64) << 25
+                    | suspect[ci, row, col].astype(np.int64) << 26 | 1 << 27)
+            all_count = np.bincount(ci, minlength=n).astype(np.uint64)
+            iso_count = np.bincount(ci[iso == 1], minlength=n).astype(np.uint64)
+            counts |= (all_count | iso_count << np.uint64(8)) << np.uint64(16 * kind)
+            found.append((ci, word))
+
+            # Best first, ties to the lower row then the lower column
+            order = np.lexsort((column, row, -values, ci))
+            sorted_ci = ci[order]
+            rank = np.arange(len(order)) - np.searchsorted(sorted_ci, sorted_ci, side="left")
+            listed = rank < LIST_LENGTH
+            entry = rank[listed]
+            beat = 2 + 2 * kind + entry // 8
+            lane = (entry % 8) // 2
+            shift = np.where(entry % 2 == 1, 32, 0).astype(np.uint64)
+            np.bitwise_or.at(self.clu_out, (chunk[sorted_ci[listed]], beat, lane),
+                             word[order][listed].astype(np.uint64) << shift)
+        self.clu_out[chunk, 1, 0] = counts
+
+        # Keep every candidate word by crossing for the checks
+        bounds = [np.searchsorted(ci, np.arange(n + 1)) for ci, _ in found]
+        for local in range(n):
+            self.clusters[chunk[local]] = tuple(word[b[local] : b[local + 1]] for b, (_, word) in zip(bounds, found))
 
     # Deferred counter reads
 
@@ -1339,8 +1532,7 @@ class Model:
             return presets
         reads = {}
         for position, setup, addr in self.deferred:
-            base = addr & 0xF80
-            reads.setdefault((COUNTER_BASES[base], (addr - base) // 4), []).append(setup)
+            reads.setdefault(counter_place(addr), []).append(setup)
         low = self.streams.rst_low
         for (kind, lane), entries in presets.items():
             events = starts[flags[kind][:, lane]]
@@ -1369,9 +1561,7 @@ class Model:
             if setup >= self.beyond_end + LANE_EVENT_DELAY[0]:
                 raise Ambiguous(f"lane counter read in clock {setup} may count a crossing whose frame "
                                 "is past the end of the file")
-            base = addr & 0xF80
-            kind = COUNTER_BASES[base]
-            lane = (addr - base) // 4
+            kind, lane = counter_place(addr)
             events = starts[flags[kind][:, lane]]
             reset_end = max(r for r in resets if r <= setup)
             lower = max([reset_end] + [c for c in cnt_clears if reset_end <= c <= setup])
@@ -1397,7 +1587,8 @@ class Model:
         def frame_word(index, beat, word):
             if index not in position_of:
                 raise Ambiguous("a spy memory read returns the frame of a crossing that is not in the file")
-            value = int(self.out[position_of[index], beat, word // 2])
+            frames = self.out if word < SPY_OUT_WORDS // 2 else self.clu_out
+            value = int(frames[position_of[index], beat, (word % 8) // 2])
             return (value >> (32 * (word % 2))) & 0xFFFFFFFF
 
         for position, setup, spy, (kind, row, word) in self.spy_deferred:
@@ -1418,7 +1609,9 @@ class Model:
                 recorded = self.crossings[source.index]
                 if recorded.xnum != played.xnum or recorded.config != played.config:
                     continue
-                if not np.array_equal(self.out[position_of[source.index]], self.out[position_of[played.index]]):
+                recorded_at, played_at = position_of[source.index], position_of[played.index]
+                if not (np.array_equal(self.out[recorded_at], self.out[played_at])
+                        and np.array_equal(self.clu_out[recorded_at], self.clu_out[played_at])):
                     raise AssertionError(f"playback: the crossing issued in clock {start} from slot {slot} does not "
                                          f"repeat the frame recorded in clock {recorded.start}")
                 checked += 1
@@ -1516,19 +1709,26 @@ class Model:
         checked = mht_check.check(self.out, [[r[s] for s in range(SIZES)] for r in self.results], configs)
         self.checks["missing HT against per-jet products (crossing)"] = checked
 
+    def check_clusters(self):
+        import clu_check
+
+        for name, count in clu_check.check(self, log=self.log).items():
+            self.checks[name] = count
+
     # Output
 
     def write_expect(self, path, source):
         records = []
-        for crossing, frame in zip(self.live, self.out):
+        for crossing, frame, cluster_frame in zip(self.live, self.out, self.clu_out):
             beat0 = crossing.start + FIRST_BEAT
-            beats = " ".join("".join(f"{int(frame[b, lane]):016x}" for lane in (3, 2, 1, 0))
-                             for b in range(crossing.beats))
-            if crossing.beats == FRAME_BEATS:
-                records.append((beat0, 0, f"F {beat0} {beats}", None))
-            else:
-                records.append((beat0, 0, f"C {beat0} {crossing.beats} {beats}",
-                                f"frame cut by the reset in clock {beat0 + crossing.beats - 1}"))
+            for order, whole, cut, beats_of in ((0, "F", "C", frame), (1, "G", "H", cluster_frame)):
+                beats = " ".join("".join(f"{int(beats_of[b, lane]):016x}" for lane in (3, 2, 1, 0))
+                                 for b in range(crossing.beats))
+                if crossing.beats == FRAME_BEATS:
+                    records.append((beat0, order, f"{whole} {beat0} {beats}", None))
+                else:
+                    records.append((beat0, order, f"{cut} {beat0} {crossing.beats} {beats}",
+                                    f"frame cut by the reset in clock {beat0 + crossing.beats - 1}"))
         for clock, data, error, note in self.responses:
             if data is None:
                 text = "xxxxxxxx"
@@ -1536,12 +1736,12 @@ class Model:
                 text = merge_values(data)
             else:
                 text = f"{data:08x}"
-            records.append((clock, 1, f"R {clock} {text} {error}", note if "x" in text and data is not None else None))
+            records.append((clock, 2, f"R {clock} {text} {error}", note if "x" in text and data is not None else None))
         records.sort(key=lambda r: (r[0], r[1]))
         with open(path, "w") as out:
-            out.write("sfj-expect 1\n")
+            out.write(EXPECT_TITLE + "\n")
             cut = sum(c.beats != FRAME_BEATS for c in self.live)
-            out.write(f"# from {os.path.basename(source)}: {len(self.live)} frames ({cut} cut by reset), "
+            out.write(f"# from {os.path.basename(source)}: {len(self.live)} frames of each kind ({cut} cut by reset), "
                       f"{len(self.responses)} APB responses\n")
             for clock, order, text, note in records:
                 if note:
@@ -1656,6 +1856,8 @@ def main():
     model.check_maxima()
     print("model: checking missing HT against per-jet products", flush=True)
     model.check_mht()
+    print("model: checking the cluster path against the uniform filter and an anchor-by-anchor search", flush=True)
+    model.check_clusters()
     for name, count in model.checks.items():
         print(f"model: check passed: {name}: {count}", flush=True)
 
