@@ -18,6 +18,8 @@ LATENCY = 16
 FIRST_FRAME = 12
 TAIL = 40
 APB_SPACING = 3
+HAD_BIT = 32
+EM_LANES = (1 << 28) - 1
 
 ID = 0x00
 CTRL = 0x04
@@ -39,6 +41,8 @@ class Scenario:
     def __init__(self, name, seed):
         self.name = name
         self.rng = random.Random(seed)
+        # Hadronic lane flags draw from their own generator, so that the rest of a frame stays as before
+        self.flag_rng = random.Random(seed + 1)
         self.words = {}
         self.resets = [(0, 4)]
         self.apb = {}
@@ -132,7 +136,25 @@ class Scenario:
             frame.missing = rng.getrandbits(28) & rng.getrandbits(28) & rng.getrandbits(28)
             frame.mismatch = rng.getrandbits(28) & rng.getrandbits(28) & rng.getrandbits(28)
             frame.badcrc = rng.getrandbits(28) & rng.getrandbits(28) & rng.getrandbits(28)
+            self.hadronic_flags(frame)
+        elif self.flag_rng.random() < 0.1:
+            self.hadronic_flags(frame, only=True)
         return frame
+
+    def hadronic_flags(self, frame, only=False):
+        """Move the EM flags to the hadronic lanes, or add hadronic flags beside them."""
+        rng = self.flag_rng
+        roll = 0.0 if only else rng.random()
+        for name in ("missing", "mismatch", "badcrc"):
+            em = getattr(frame, name)
+            had = rng.getrandbits(28) & rng.getrandbits(28) & rng.getrandbits(28)
+            if roll < 1 / 3:
+                value = (had if only else em) << HAD_BIT
+            elif roll < 2 / 3:
+                value = em | had << HAD_BIT
+            else:
+                value = em
+            setattr(frame, name, value)
 
     def aligned(self, **options):
         xnum = self.next_xnum()
@@ -259,7 +281,15 @@ def merge_extremes(sc):
     for frame in frames:
         frame.etsum = [ETSUM_MAX] * SIZES
         frame.counts = [[COUNT_MAX] * THRESHOLDS for _ in range(SIZES)]
-        frame.missing = frame.mismatch = frame.badcrc = (1 << 28) - 1
+        frame.missing = frame.mismatch = frame.badcrc = EM_LANES | EM_LANES << HAD_BIT
+    slots.append(frames)
+
+    # A flag in the hadronic lane alone: a core column, an upper and a lower halo column per port
+    frames = sc.aligned()
+    for p, frame in enumerate(frames):
+        frame.missing = 1 << (HAD_BIT + CORE_FIRST + 5 * p)
+        frame.mismatch = 1 << (HAD_BIT + 22 + p) if p % 2 else 0
+        frame.badcrc = 1 << (HAD_BIT + p) if p != 3 else 0
     slots.append(frames)
 
     clock = FIRST_FRAME

@@ -171,7 +171,8 @@ def rebuild(inputs, start):
             short = not all(w[0] for w in words[p][1:])
             bad[p] = short or zlib.crc32(payload) != data[p][11] & 0xFFFFFFFF
             flags = lane_of(data[p][0], 1) | lane_of(data[p][0], 2) | lane_of(data[p][0], 3)
-            halo[p] = any(flags >> bit & 1 for bit in list(range(0, 6)) + list(range(22, 28)))
+            halo_bits = [layer + bit for layer in (0, 32) for bit in list(range(0, 6)) + list(range(22, 28))]
+            halo[p] = any(flags >> bit & 1 for bit in halo_bits)
 
     lanes = [[0] * 4 for _ in range(12)]
     lanes[0][0] = winner
@@ -179,7 +180,8 @@ def rebuild(inputs, start):
         lanes[0][0] += (present[p] << (16 + p)) + ((present[p] and not included[p]) << (20 + p))
         lanes[0][0] += (bad[p] << (24 + p)) + (halo[p] << (28 + p))
         for index in (1, 2, 3):
-            lanes[0][index] += field(lane_of(data[p][0], index), 6, 16) << (16 * p)
+            flags = lane_of(data[p][0], index)
+            lanes[0][index] += (field(flags, 6, 16) | field(flags, 38, 16)) << (16 * p)
 
     # Sums and vectors
     for size in range(3):

@@ -12,8 +12,10 @@ CORE_FIRST = 6
 CORE_COLS = 16
 PORTS = 4
 LANE_MASK = (1 << 64) - 1
-HALO_MASK = 0xFC0003F
-CORE_MASK = 0x3FFFC0
+HAD_BIT = 32
+LAYER_HALO_MASK = 0xFC0003F
+LAYER_CORE_MASK = 0x3FFFC0
+HALO_MASK = LAYER_HALO_MASK | LAYER_HALO_MASK << HAD_BIT
 XNUM_MASK = 0xFFF
 CRC_MASK = 0xFFFFFFFF
 ETSUM_MAX = (1 << 21) - 1
@@ -49,6 +51,12 @@ def entry_place(size, index):
     beat = 2 + 2 * size + index // 8
     shift = 64 * ((index % 8) // 2) + 32 * (index % 2)
     return beat, shift
+
+
+def column_flags(flags):
+    """Flags of core columns 6 to 21 in bits 0 to 15, each the OR of its EM and hadronic lane."""
+    both = flags | flags >> HAD_BIT
+    return (both & LAYER_CORE_MASK) >> CORE_FIRST
 
 
 def signed(value, width):

@@ -9,8 +9,8 @@ import zlib
 from bisect import bisect_left, bisect_right
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from sfm_frames import (BEATS, CORE_MASK, CRC_MASK, HALO_MASK, LIST_LEN, PORTS, SIZES,  # noqa: E402
-                        THRESHOLDS, XNUM_MASK, Resets, entry_place, frame_bytes, lane, read_events,
+from sfm_frames import (BEATS, CRC_MASK, HALO_MASK, LIST_LEN, PORTS, SIZES,  # noqa: E402
+                        THRESHOLDS, XNUM_MASK, Resets, column_flags, entry_place, frame_bytes, lane, read_events,
                         signed)
 
 LATENCY = 16
@@ -125,7 +125,7 @@ def merge_slot(ports):
     for index in (1, 2, 3):
         flags = 0
         for p in range(PORTS):
-            flags |= ((lane(data[p][0], index) & CORE_MASK) >> 6) << (16 * p)
+            flags |= column_flags(lane(data[p][0], index)) << (16 * p)
         out[0] |= flags << (64 * index)
 
     # Lists
