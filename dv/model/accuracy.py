@@ -45,12 +45,13 @@ def jets(beats):
     return found
 
 
-def exact_et(raw, config, s, row, col):
-    """Calibrated, pileup-subtracted ET in 0.25 GeV steps with real row means."""
+def exact_et(layers, config, s, row, col):
+    """Calibrated, pileup-subtracted ET in 0.25 GeV steps with real row means, from the EM and hadronic towers."""
     h = sfj_model.HALF[s]
     H = config.height[s]
-    et = (raw & 0x3FF).astype(np.float64)
-    et[config.mask | ((raw & 0x3FF) < config.noise)] = 0.0
+    total = (layers[0] & 0x3FF).astype(np.float64) + (layers[1] & 0x3FF)
+    et = np.minimum(total, 1023.0)
+    et[config.mask | (total < config.noise)] = 0.0
     top, bottom = max(row - H, 0), min(row + H, sfj_model.ROWS - 1)
     window = et[top : bottom + 1, col - h : col + h + 1].sum()
 
@@ -93,10 +94,10 @@ def main():
         if crossing is None:
             print(f"{args.name}: FAIL: the frame in clock {clock} belongs to no issued crossing", flush=True)
             return 1
-        raw = model.delivered_towers(np.array([crossing.index]))[0]
+        layers = model.delivered_layers(np.array([crossing.index]))[0]
         config = model.configs[crossing.config]
         for s, row, col, reported in jets(beats):
-            errors.append(abs(reported - exact_et(raw, config, s, row, col)))
+            errors.append(abs(reported - exact_et(layers, config, s, row, col)))
 
     if not errors:
         print(f"{args.name}: FAIL: no jet was compared", flush=True)
