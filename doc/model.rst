@@ -1,8 +1,8 @@
 Reference model
 ===============
 
-The reference model predicts, from an event file, every output frame and
-every APB response of the block, clock by clock. It is written in Python
+The reference model predicts, from an event file, every jet frame, every
+cluster frame and every APB response of the block, clock by clock. It is written in Python
 with NumPy from :doc:`interface` alone, and the testbench compares the
 design with it. The model, the event generator and the accuracy check are
 in ``dv/model``.
@@ -22,14 +22,17 @@ The generator takes ``--seed`` to override the scenario's own seed and
 ``--crossings`` where a scenario has a crossing count. The model exits with
 status 2 when the event file puts something where the specification leaves
 the outcome open (see `Cases the model refuses`_), and with a Python error
-when one of its own checks fails. A 10,000-crossing file takes about 30 s.
+when one of its own checks fails. A 10,000-crossing file at full occupancy
+takes about 20 s.
 
 Event file
 ----------
 
 An event file is text with one record a line. Fields are separated by
 spaces, ``#`` starts a comment, and numbers are decimal unless stated.
-The first line is ``sfj-events 1``.
+The first line is ``sfj-events 2``. Lanes are numbered as on the block's
+input, 0 to 55: lane i (0 to 27) carries the EM towers of sector column i
+and lane 28+i the hadronic towers of the same column.
 
 ======================== ======================================================
 Record                   Meaning
@@ -70,13 +73,18 @@ clock after the previous one completes.
 Expected file
 -------------
 
-The expected file starts with ``sfj-expect 1`` and lists its records in
-time order, a frame before a response of the same clock:
+The expected file starts with ``sfj-expect 2`` and lists its records in
+time order. Within one clock the jet frame comes first, then the cluster
+frame, then a response:
 
 ``F c b0 ... b11``
-   An output frame whose beat 0 is sampled in clock c, beat j in clock
+   A jet frame whose beat 0 is sampled in clock c, beat j in clock
    c+j. Each beat is 64 hex digits of ``m_out_data[255:0]``, most
    significant first.
+
+``G c b0 ... b11``
+   The cluster frame sent in the same clocks, each beat 64 hex digits of
+   ``m_clu_data[255:0]``, most significant first.
 
 ``R c data err``
    The next APB transfer completes in clock c. data is ``PRDATA`` in 8 hex
@@ -93,11 +101,15 @@ time order, a frame before a response of the same clock:
    sampled in clock c+n-1 cuts after n beats (1 to 11). Only the beats that
    leave are listed.
 
+``H c n b0 ... b(n-1)``
+   The cluster frame of the same crossing, cut after the same n beats.
+
 A nibble written as ``x`` is not checked. The model writes it only where
 the specification gives no exact clock for an update, and a comment line
 above the record names the register. The testbench fails on a frame in
 another clock, a missing or extra frame, a differing beat,
-``m_out_valid`` outside a listed frame, and on any response that differs
+``m_out_valid`` or ``m_clu_valid`` outside a listed frame, and on any
+response that differs
 in clock, data or error.
 
 Window heights
@@ -112,6 +124,55 @@ of the value after the strobed bytes are merged is in its range, and
 otherwise responds with PSLVERR and keeps the old value. ``Config.height``
 holds the three values for the generators and the checks, and
 ``sfj_model.WIN_HEIGHT`` is the register offset.
+
+Layers and clusters
+-------------------
+
+The model takes the delivered towers of both layers from its receivers
+(``Model.delivered_layers``, by crossing, layer, row and column) and
+conditions the jet tower from their sum with the rules of the
+specification. ``Model.towers`` and ``Model.delivered_towers`` hold that
+jet tower as a tower word, min(EM + HAD, 1023) with the bad bit in bit 10,
+so code written for one layer reads it unchanged. Each layer is then cut by
+its own noise threshold for the cluster path.
+
+The cluster path runs on whole chunks of crossings, like the jet path. It
+pads each conditioned layer with one zero row above row 0 and two below row
+39 and builds every quantity of the anchors of columns 5 to 22 from shifted
+tower planes: E2 and H2 from the 2 × 2 core, Ei and Hi from the 4 × 4
+window less the core, and Ec from the four pairs of core towers. An RoI is
+found by comparing R with its 8 neighbours in the asymmetric order, with
+rows outside 0 to 39 left out. The candidates of both lists are then
+selected, flagged, counted and sorted per crossing and placed in beats 1 to
+5. Beat 0 is copied from the jet frame.
+
+The event generators build two-layer crossings with these helpers of
+``sfj_events.py``:
+
+============================================= ================================================
+Helper                                        Result
+============================================= ================================================
+``split_towers(towers, rng)``                 Rows by 56 columns (EM 0 to 27, hadronic 28 to
+                                              55) whose jet tower equals each of the 28 given
+                                              tower words; a saturated tower keeps ``0x3FF``
+                                              in one layer, and the bad and spare bits land in
+                                              either layer or both
+``jet_towers(layers)``                        The jet tower words of such a plane
+``column_lanes(column)``                      The EM and hadronic lane of a column
+``column_error(events, slot, column, what)``  A ``LANE`` option on both lanes of a column
+``mirror_columns(events, slots)``             Every ``LANE`` option of lanes 0 to 27 copied
+                                              to lanes 28 to 55
+============================================= ================================================
+
+A scenario whose towers are split this way and whose lane options are
+mirrored keeps its jet lists, sums and counts. Two kinds of crossing are
+the exception, because they carry words that are not towers. A lane frame
+cut by the next header hands that header to the datapath as towers, now in
+both layers, so the jet tower differs (the lane is flagged bad CRC in both
+cases). A tower pattern that puts ``8'hA5`` into a data word no longer
+does so once it is split, so the two lanes of the column get different
+flags. The jet frame's beat 0 also carries the hadronic flags in bits 32
+to 59, and so its CRC changes wherever a lane is flagged.
 
 Open update clocks
 ------------------
@@ -139,14 +200,15 @@ Spy
 The model records the spy ring as the specification describes it. A
 crossing issued while the ring records takes the next slot at its phase 0.
 Its input rows hold what each lane's receiver took as the frame (zero for a
-lane that entered no frame), and its output rows hold its output frame.
+lane that entered no frame), and its output rows hold both output frames,
+the jet beat in words 0 to 7 and the cluster beat in words 8 to 15.
 Memory reads are answered after the datapath has run, so that an output row
 holds the frame that the model sent. ``PLAY`` replaces the lane words of the
 played crossings, in their slot clocks and at skew 0, by the input rows, and
 the receivers and the datapath then treat them as any other crossing. When
 a played slot still holds a recorded crossing and is played under the same
-crossing number and configuration, the model checks that the two frames are
-equal.
+crossing number and configuration, the model checks that both frames are
+equal to the recorded ones.
 
 The specification gives no clock for several spy changes. The model takes
 these windows, in clocks, and writes ``x`` into a nibble of ``SPY_STATUS``
@@ -218,7 +280,17 @@ difference:
 * the vectorized local maxima against a position-by-position search of the
   24 neighbours on the windows of the uniform filter, and every list against
   Python's sort, on 256 crossings spread over the run (every crossing in a
-  shorter run).
+  shorter run);
+* the conditioned EM and hadronic ET, and E2, H2, Ei, Hi and Ec of every
+  anchor of columns 5 to 22, against ``dv/model/clu_check.py``, which
+  conditions the layers again and takes the sums from
+  ``scipy.ndimage.uniform_filter`` with zero padding (2 × 2 and 4 × 4 blocks
+  for the core and the window, 1 × 2 and 2 × 1 for the pairs of Ec), every
+  crossing;
+* beats 0 to 10 of the cluster frame against a search anchor by anchor in
+  plain Python (RoI, selection, isolation, flags, counts and Python's sort
+  of the lists) on the same 256 crossings, and every cluster frame CRC
+  recomputed with ``zlib``.
 
 Scenarios
 ---------
@@ -349,7 +421,7 @@ Accuracy
 ``accuracy.py EVENTS FRAMES`` reads the event file and the frames that the
 design sent, in the ``F`` format above. For every listed jet it computes
 the calibrated, pileup-subtracted ET in double precision from the delivered
-towers, with real row means and the ET bin from the raw window sum, and
+towers of both layers, summed and limited to 1023 as the jet path does, with real row means and the ET bin from the raw window sum, and
 compares it with the reported ET. The window and pileup rows follow the
 heights of the crossing's configuration, which the script takes from the
 register writes in the event file. The target is 99.9% of jets within 1 LSB
