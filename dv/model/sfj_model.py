@@ -92,8 +92,6 @@ CLUSTER_REGISTERS = {
 # Cluster anchors: core columns 6 to 21 and their neighbour columns 5 and 22
 ANCHOR_FIRST = CORE_FIRST - 1
 ANCHOR_COLS = CORE_COLS + 2
-CLUSTER_LISTS = 2
-CLUSTER_ET_MAX = (1 << 13) - 1
 
 # Missing HT in beats 8 (x and the saturated flag) and 9 (y)
 MHT_BITS = 33
