@@ -35,9 +35,14 @@ module chip4_instance
   logic pready;
   logic [31:0] prdata;
   logic pslverr;
+  int unsigned cluster_frames_matched;
   int unsigned responses_matched;
   bit frame_missed;
+  bit cluster_frame_missed;
   bit response_missed;
+  logic [OUT_W-1:0] m_clu_data;
+  logic m_clu_valid;
+  logic m_clu_first;
 
   sfj_top u_dut (
       .clk          (clk),
@@ -48,6 +53,9 @@ module chip4_instance
       .m_out_data   (m_out_data),
       .m_out_valid  (m_out_valid),
       .m_out_first  (m_out_first),
+      .m_clu_data   (m_clu_data),
+      .m_clu_valid  (m_clu_valid),
+      .m_clu_first  (m_clu_first),
       .s_apb_psel   (psel),
       .s_apb_penable(penable),
       .s_apb_pwrite (pwrite),
@@ -85,6 +93,9 @@ module chip4_instance
       .m_out_data       (m_out_data),
       .m_out_valid      (m_out_valid),
       .m_out_first      (m_out_first),
+      .m_clu_data       (m_clu_data),
+      .m_clu_valid      (m_clu_valid),
+      .m_clu_first      (m_clu_first),
       .psel             (psel),
       .penable          (penable),
       .pwrite           (pwrite),
@@ -94,18 +105,22 @@ module chip4_instance
       .pready           (pready),
       .prdata           (prdata),
       .pslverr          (pslverr),
-      .frames_matched   (frames_matched),
-      .responses_matched(responses_matched),
-      .frame_missed     (frame_missed),
-      .response_missed  (response_missed)
+      .frames_matched        (frames_matched),
+      .cluster_frames_matched(cluster_frames_matched),
+      .responses_matched     (responses_matched),
+      .frame_missed          (frame_missed),
+      .cluster_frame_missed  (cluster_frame_missed),
+      .response_missed       (response_missed)
   );
 
   tb_watchdog u_watchdog (
       .clk              (clk),
-      .frames_matched   (frames_matched),
-      .responses_matched(responses_matched),
-      .frame_missed     (frame_missed),
-      .response_missed  (response_missed)
+      .frames_matched        (frames_matched),
+      .cluster_frames_matched(cluster_frames_matched),
+      .responses_matched     (responses_matched),
+      .frame_missed          (frame_missed),
+      .cluster_frame_missed  (cluster_frame_missed),
+      .response_missed       (response_missed)
   );
 
   string label;
@@ -159,8 +174,9 @@ module chip4_instance
     $display("tb: instance %s: %0d slots, %0d lane frames, %0d register transfers, %0d orbit markers, %0d clocks in reset",
              label, u_stimulus.slot_count, u_stimulus.u_lanes.frames_built,
              u_stimulus.u_apb.transfers, marker_count, reset_clocks);
-    $display("tb: instance %s: %0d frames matched, %0d cut by reset or the end, %0d responses matched",
-             label, u_monitor.frames_matched, u_monitor.frames_cut, u_monitor.responses_matched);
+    $display("tb: instance %s: %0d frames and %0d cluster frames matched, %0d cut by reset or the end, %0d responses matched",
+             label, u_monitor.frames_matched, u_monitor.cluster_frames_matched,
+             u_monitor.frames_cut[JET_FRAME], u_monitor.responses_matched);
     if (u_monitor.latency_count != 0)
       $display("tb: instance %s: latency %0d to %0d clocks over %0d frames (specification %0d)",
                label, u_monitor.latency_min, u_monitor.latency_max, u_monitor.latency_count,
@@ -172,6 +188,10 @@ module chip4_instance
     end
     if (u_monitor.frames_matched == 0) begin
       $display("ERROR: tb: instance %s: no frame was matched, so the run checked nothing", label);
+      errors++;
+    end
+    if (u_monitor.cluster_frames_matched == 0) begin
+      $display("ERROR: tb: instance %s: no cluster frame was matched", label);
       errors++;
     end
     total_errors = errors + u_stimulus.errors + u_stimulus.u_apb.errors + u_monitor.errors;

@@ -120,8 +120,8 @@ module chip_stimulus
       return;
     end
     line_number = 1;
-    if ($fgets(line, events_file) <= 0 || line.substr(0, 11) != "sfj-events 1")
-      event_error("first line is not 'sfj-events 1'");
+    if ($fgets(line, events_file) <= 0 || line.substr(0, 11) != "sfj-events 2")
+      event_error("first line is not 'sfj-events 2'");
     reset_clocks = 1;
     idle_clocks = 0;
     read_record();

@@ -26,6 +26,9 @@ module tb_chip;
   logic [OUT_W-1:0] a_out_data;
   logic a_out_valid;
   logic a_out_first;
+  logic [OUT_W-1:0] a_clu_data;
+  logic a_clu_valid;
+  logic a_clu_first;
   logic a_psel;
   logic a_penable;
   logic a_pwrite;
@@ -37,8 +40,10 @@ module tb_chip;
   logic [31:0] a_prdata;
   logic a_pslverr;
   int unsigned a_frames_matched;
+  int unsigned a_cluster_frames_matched;
   int unsigned a_responses_matched;
   bit a_frame_missed;
+  bit a_cluster_frame_missed;
   bit a_response_missed;
 
   sfj_top u_dut_a (
@@ -50,6 +55,9 @@ module tb_chip;
       .m_out_data   (a_out_data),
       .m_out_valid  (a_out_valid),
       .m_out_first  (a_out_first),
+      .m_clu_data   (a_clu_data),
+      .m_clu_valid  (a_clu_valid),
+      .m_clu_first  (a_clu_first),
       .s_apb_psel   (a_psel),
       .s_apb_penable(a_penable),
       .s_apb_pwrite (a_pwrite),
@@ -82,6 +90,9 @@ module tb_chip;
       .m_out_data       (a_out_data),
       .m_out_valid      (a_out_valid),
       .m_out_first      (a_out_first),
+      .m_clu_data       (a_clu_data),
+      .m_clu_valid      (a_clu_valid),
+      .m_clu_first      (a_clu_first),
       .psel             (a_psel),
       .penable          (a_penable),
       .pwrite           (a_pwrite),
@@ -91,18 +102,22 @@ module tb_chip;
       .pready           (a_pready),
       .prdata           (a_prdata),
       .pslverr          (a_pslverr),
-      .frames_matched   (a_frames_matched),
-      .responses_matched(a_responses_matched),
-      .frame_missed     (a_frame_missed),
-      .response_missed  (a_response_missed)
+      .frames_matched        (a_frames_matched),
+      .cluster_frames_matched(a_cluster_frames_matched),
+      .responses_matched     (a_responses_matched),
+      .frame_missed          (a_frame_missed),
+      .cluster_frame_missed  (a_cluster_frame_missed),
+      .response_missed       (a_response_missed)
   );
 
   tb_watchdog u_watchdog_a (
       .clk              (clk),
-      .frames_matched   (a_frames_matched),
-      .responses_matched(a_responses_matched),
-      .frame_missed     (a_frame_missed),
-      .response_missed  (a_response_missed)
+      .frames_matched        (a_frames_matched),
+      .cluster_frames_matched(a_cluster_frames_matched),
+      .responses_matched     (a_responses_matched),
+      .frame_missed          (a_frame_missed),
+      .cluster_frame_missed  (a_cluster_frame_missed),
+      .response_missed       (a_response_missed)
   );
 
   // Instance B, global columns 16 to 43
@@ -110,6 +125,9 @@ module tb_chip;
   logic [OUT_W-1:0] b_out_data;
   logic b_out_valid;
   logic b_out_first;
+  logic [OUT_W-1:0] b_clu_data;
+  logic b_clu_valid;
+  logic b_clu_first;
   logic b_psel;
   logic b_penable;
   logic b_pwrite;
@@ -121,8 +139,10 @@ module tb_chip;
   logic [31:0] b_prdata;
   logic b_pslverr;
   int unsigned b_frames_matched;
+  int unsigned b_cluster_frames_matched;
   int unsigned b_responses_matched;
   bit b_frame_missed;
+  bit b_cluster_frame_missed;
   bit b_response_missed;
 
   sfj_top u_dut_b (
@@ -134,6 +154,9 @@ module tb_chip;
       .m_out_data   (b_out_data),
       .m_out_valid  (b_out_valid),
       .m_out_first  (b_out_first),
+      .m_clu_data   (b_clu_data),
+      .m_clu_valid  (b_clu_valid),
+      .m_clu_first  (b_clu_first),
       .s_apb_psel   (b_psel),
       .s_apb_penable(b_penable),
       .s_apb_pwrite (b_pwrite),
@@ -166,6 +189,9 @@ module tb_chip;
       .m_out_data       (b_out_data),
       .m_out_valid      (b_out_valid),
       .m_out_first      (b_out_first),
+      .m_clu_data       (b_clu_data),
+      .m_clu_valid      (b_clu_valid),
+      .m_clu_first      (b_clu_first),
       .psel             (b_psel),
       .penable          (b_penable),
       .pwrite           (b_pwrite),
@@ -175,18 +201,22 @@ module tb_chip;
       .pready           (b_pready),
       .prdata           (b_prdata),
       .pslverr          (b_pslverr),
-      .frames_matched   (b_frames_matched),
-      .responses_matched(b_responses_matched),
-      .frame_missed     (b_frame_missed),
-      .response_missed  (b_response_missed)
+      .frames_matched        (b_frames_matched),
+      .cluster_frames_matched(b_cluster_frames_matched),
+      .responses_matched     (b_responses_matched),
+      .frame_missed          (b_frame_missed),
+      .cluster_frame_missed  (b_cluster_frame_missed),
+      .response_missed       (b_response_missed)
   );
 
   tb_watchdog u_watchdog_b (
       .clk              (clk),
-      .frames_matched   (b_frames_matched),
-      .responses_matched(b_responses_matched),
-      .frame_missed     (b_frame_missed),
-      .response_missed  (b_response_missed)
+      .frames_matched        (b_frames_matched),
+      .cluster_frames_matched(b_cluster_frames_matched),
+      .responses_matched     (b_responses_matched),
+      .frame_missed          (b_frame_missed),
+      .cluster_frame_missed  (b_cluster_frame_missed),
+      .response_missed       (b_response_missed)
   );
 
   // Run settings
@@ -246,13 +276,14 @@ module tb_chip;
 
   task automatic report_instance(input string name, input int unsigned slots,
                                  input int unsigned frames_built, input int unsigned transfers,
-                                 input int unsigned matched, input int unsigned cut,
+                                 input int unsigned matched, input int unsigned cluster_matched,
+                                 input int unsigned cut,
                                  input int unsigned responses, input int latency_min,
                                  input int latency_max, input int unsigned latency_count);
     $display("tb: instance %s: %0d slots, %0d lane frames, %0d register transfers", name, slots,
              frames_built, transfers);
-    $display("tb: instance %s: %0d frames matched, %0d cut by reset or the end, %0d responses matched",
-             name, matched, cut, responses);
+    $display("tb: instance %s: %0d frames and %0d cluster frames matched, %0d cut by reset or the end, %0d responses matched",
+             name, matched, cluster_matched, cut, responses);
     if (latency_count != 0)
       $display("tb: instance %s: latency %0d to %0d clocks over %0d frames (specification %0d)",
                name, latency_min, latency_max, latency_count, LATENCY);
@@ -356,11 +387,13 @@ module tb_chip;
 
     report_instance("A", u_stimulus_a.slot_count, u_stimulus_a.u_lanes.frames_built,
                     u_stimulus_a.u_apb.transfers, u_monitor_a.frames_matched,
-                    u_monitor_a.frames_cut, u_monitor_a.responses_matched,
+                    u_monitor_a.cluster_frames_matched, u_monitor_a.frames_cut[JET_FRAME],
+                    u_monitor_a.responses_matched,
                     u_monitor_a.latency_min, u_monitor_a.latency_max, u_monitor_a.latency_count);
     report_instance("B", u_stimulus_b.slot_count, u_stimulus_b.u_lanes.frames_built,
                     u_stimulus_b.u_apb.transfers, u_monitor_b.frames_matched,
-                    u_monitor_b.frames_cut, u_monitor_b.responses_matched,
+                    u_monitor_b.cluster_frames_matched, u_monitor_b.frames_cut[JET_FRAME],
+                    u_monitor_b.responses_matched,
                     u_monitor_b.latency_min, u_monitor_b.latency_max, u_monitor_b.latency_count);
     $display("tb: cover common pins: %0d orbit markers, %0d swap_enable changes", mark_count,
              swap_enable_changes);
@@ -382,6 +415,11 @@ module tb_chip;
                                    u_monitor_a.frames_matched + u_monitor_a.responses_matched);
     total_errors += closing_errors("B", u_monitor_b.records_consumed, u_monitor_b.records_total,
                                    u_monitor_b.frames_matched + u_monitor_b.responses_matched);
+    if (u_monitor_a.cluster_frames_matched == 0 || u_monitor_b.cluster_frames_matched == 0) begin
+      $display("ERROR: tb: cluster frames matched: A %0d, B %0d; each instance must match some",
+               u_monitor_a.cluster_frames_matched, u_monitor_b.cluster_frames_matched);
+      total_errors++;
+    end
 
     if (total_errors == 0)
       $display("TEST PASSED %s", test_name);

@@ -9,6 +9,9 @@ module tb_out_monitor
     input logic [OUT_W-1:0]     m_out_data,
     input logic                 m_out_valid,
     input logic                 m_out_first,
+    input logic [OUT_W-1:0]     m_clu_data,
+    input logic                 m_clu_valid,
+    input logic                 m_clu_first,
     input logic                 psel,
     input logic                 penable,
     input logic                 pwrite,
@@ -19,8 +22,10 @@ module tb_out_monitor
     input logic [31:0]          prdata,
     input logic                 pslverr,
     output int unsigned         frames_matched,
+    output int unsigned         cluster_frames_matched,
     output int unsigned         responses_matched,
     output bit                  frame_missed,
+    output bit                  cluster_frame_missed,
     output bit                  response_missed
 );
 
@@ -30,10 +35,10 @@ module tb_out_monitor
   localparam int FIRST_BEAT = 11 + LATENCY;
   localparam int LAST_BEAT = FIRST_BEAT + BEATS - 1;
 
-  // Expected records
-  int unsigned expect_frame_clock[$];
-  bit [BEATS*OUT_W-1:0] expect_frame_data[$];
-  int expect_frame_beats[$];
+  // Expected records, jet frames (F and C) and cluster frames (G and H)
+  int unsigned expect_frame_clock[FRAME_KINDS][$];
+  bit [BEATS*OUT_W-1:0] expect_frame_data[FRAME_KINDS][$];
+  int expect_frame_beats[FRAME_KINDS][$];
   int unsigned expect_response_clock[$];
   bit [31:0] expect_response_data[$];
   bit [31:0] expect_response_mask[$];
@@ -45,19 +50,20 @@ module tb_out_monitor
   int unsigned clock = 0;
   bit seen_reset_release = 0;
   bit reset_applied = 0;
-  bit in_frame = 0;
-  int unsigned frame_start;
-  int beat_count;
-  bit [OUT_W-1:0] frame_beats[BEATS];
-  bit frame_listed;
-  bit [BEATS*OUT_W-1:0] frame_expected;
-  int frame_expected_beats;
+  bit in_frame[FRAME_KINDS] = '{default: 0};
+  int unsigned frame_start[FRAME_KINDS];
+  int beat_count[FRAME_KINDS];
+  bit [OUT_W-1:0] frame_beats[FRAME_KINDS][BEATS];
+  bit frame_listed[FRAME_KINDS];
+  bit [BEATS*OUT_W-1:0] frame_expected[FRAME_KINDS];
+  int frame_expected_beats[FRAME_KINDS];
   int received_file = 0;
 
   // Results
   int unsigned errors = 0;
-  int unsigned frames_cut = 0;
-  int unsigned frames_cut_listed = 0;
+  int unsigned frames_cut[FRAME_KINDS] = '{default: 0};
+  int unsigned frames_cut_listed[FRAME_KINDS] = '{default: 0};
+  int unsigned pin_mismatches = 0;
   int unsigned unknown_clocks = 0;
   int latency_min = 1 << 30;
   int latency_max = -1;
@@ -105,12 +111,23 @@ module tb_out_monitor
   bit [15:0] apb_setup_addr;
   bit [31:0] orbit_len_reg = ORBIT_LEN_RESET;
 
+  // Cover points of the cluster frame
+  int unsigned cover_cluster_counts[4] = '{default: 0};
+  int unsigned cover_cluster_full_list[2] = '{default: 0};
+  int unsigned cover_cluster_flags[3] = '{default: 0};
+
   initial begin
     frames_matched = 0;
+    cluster_frames_matched = 0;
     responses_matched = 0;
     frame_missed = 0;
+    cluster_frame_missed = 0;
     response_missed = 0;
   end
+
+  function automatic string kind_name(input int kind);
+    return kind == JET_FRAME ? "frame" : "cluster frame";
+  endfunction
 
   task automatic fail(input string message);
     errors++;
@@ -156,6 +173,7 @@ module tb_out_monitor
     int file;
     int number;
     int count;
+    int kind;
     string line;
     string keyword;
     string data_text;
@@ -177,43 +195,45 @@ module tb_out_monitor
       keyword = "";
       count = $sscanf(line, "%s", keyword);
       if (number == 1) begin
-        if (line.substr(0, 11) != "sfj-expect 1")
-          fail($sformatf("%s:1: first line is not 'sfj-expect 1'", path));
+        if (line.substr(0, 11) != "sfj-expect 2")
+          fail($sformatf("%s:1: first line is not 'sfj-expect 2'", path));
         continue;
       end
       if (count < 1 || keyword.getc(0) == "#")
         continue;
-      if (keyword == "F") begin
-        count = $sscanf(line, "F %d %h %h %h %h %h %h %h %h %h %h %h %h", record_clock,
-                        beat[0], beat[1], beat[2], beat[3], beat[4], beat[5],
+      kind = keyword == "G" || keyword == "H" ? CLUSTER_FRAME : JET_FRAME;
+      if (keyword == "F" || keyword == "G") begin
+        count = $sscanf(line.substr(1, line.len() - 1), "%d %h %h %h %h %h %h %h %h %h %h %h %h",
+                        record_clock, beat[0], beat[1], beat[2], beat[3], beat[4], beat[5],
                         beat[6], beat[7], beat[8], beat[9], beat[10], beat[11]);
-        if (count != 13) begin
-          fail($sformatf("%s:%0d: unparsed frame record", path, number));
+        if (count != 13 || count_words(line) != BEATS + 2) begin
+          fail($sformatf("%s:%0d: unparsed %s record", path, number, kind_name(kind)));
           continue;
         end
         for (int index = 0; index < BEATS; index++)
           packed_beats[OUT_W*index+:OUT_W] = beat[index];
-        expect_frame_clock.push_back(record_clock);
-        expect_frame_data.push_back(packed_beats);
-        expect_frame_beats.push_back(BEATS);
-      end else if (keyword == "C") begin
+        expect_frame_clock[kind].push_back(record_clock);
+        expect_frame_data[kind].push_back(packed_beats);
+        expect_frame_beats[kind].push_back(BEATS);
+      end else if (keyword == "C" || keyword == "H") begin
         // A frame cut by reset lists only the beats sent before the cut. Pad
         // the line to 11 beats, because simulators count a scan that runs
         // past the end of a line differently.
-        count = $sscanf({line, " 0 0 0 0 0 0 0 0 0 0 0"}, "C %d %d %h %h %h %h %h %h %h %h %h %h %h",
-                        record_clock, beat_total, beat[0], beat[1], beat[2], beat[3], beat[4],
-                        beat[5], beat[6], beat[7], beat[8], beat[9], beat[10]);
+        count = $sscanf({line.substr(1, line.len() - 1), " 0 0 0 0 0 0 0 0 0 0 0"},
+                        "%d %d %h %h %h %h %h %h %h %h %h %h %h", record_clock, beat_total,
+                        beat[0], beat[1], beat[2], beat[3], beat[4], beat[5], beat[6], beat[7],
+                        beat[8], beat[9], beat[10]);
         if (beat_total < 1 || beat_total >= BEATS || count != 13
             || count_words(line) != beat_total + 3) begin
-          fail($sformatf("%s:%0d: unparsed cut frame record", path, number));
+          fail($sformatf("%s:%0d: unparsed cut %s record", path, number, kind_name(kind)));
           continue;
         end
         packed_beats = '0;
         for (int index = 0; index < beat_total; index++)
           packed_beats[OUT_W*index+:OUT_W] = beat[index];
-        expect_frame_clock.push_back(record_clock);
-        expect_frame_data.push_back(packed_beats);
-        expect_frame_beats.push_back(beat_total);
+        expect_frame_clock[kind].push_back(record_clock);
+        expect_frame_data[kind].push_back(packed_beats);
+        expect_frame_beats[kind].push_back(beat_total);
       end else if (keyword == "R") begin
         count = $sscanf(line, "R %d %s %d", record_clock, data_text, error_flag);
         expect_response_mask.push_back(hex_mask(data_text, ok));
@@ -230,9 +250,14 @@ module tb_out_monitor
       end
     end
     $fclose(file);
-    records_total = expect_frame_clock.size() + expect_response_clock.size();
-    $display("tb: %s: %0d frames (%0d cut by reset) and %0d register responses expected", path,
-             expect_frame_clock.size(), expect_frame_beats.size() - count_whole(),
+    records_total = expect_response_clock.size();
+    for (int each = 0; each < FRAME_KINDS; each++)
+      records_total += expect_frame_clock[each].size();
+    $display("tb: %s: %0d frames (%0d cut by reset), %0d cluster frames (%0d cut by reset) and %0d register responses expected",
+             path, expect_frame_clock[JET_FRAME].size(),
+             expect_frame_beats[JET_FRAME].size() - count_whole(JET_FRAME),
+             expect_frame_clock[CLUSTER_FRAME].size(),
+             expect_frame_beats[CLUSTER_FRAME].size() - count_whole(CLUSTER_FRAME),
              expect_response_clock.size());
   endtask
 
@@ -252,10 +277,10 @@ module tb_out_monitor
     return words;
   endfunction
 
-  function automatic int count_whole();
+  function automatic int count_whole(input int kind);
     int whole = 0;
-    foreach (expect_frame_beats[index])
-      if (expect_frame_beats[index] == BEATS)
+    for (int index = 0; index < expect_frame_beats[kind].size(); index++)
+      if (expect_frame_beats[kind][index] == BEATS)
         whole++;
     return whole;
   endfunction
@@ -265,7 +290,7 @@ module tb_out_monitor
     if (received_file == 0)
       fail($sformatf("cannot write received frames to %s", path));
     else
-      $fdisplay(received_file, "sfj-expect 1\n# frames received by tb_top");
+      $fdisplay(received_file, "sfj-expect 2\n# frames received by tb_top");
   endtask
 
   // Timing frame
@@ -338,7 +363,7 @@ module tb_out_monitor
   function automatic bit spy_memory(input bit [15:0] address);
     if (address >= ADDR_SPY_OUT_FIRST)
       return address < ADDR_SPY_OUT_END;
-    return address >= ADDR_SPY_FIRST && address[7:2] < SPY_IN_WORDS;
+    return address >= ADDR_SPY_FIRST && address[8:2] < SPY_IN_WORDS;
   endfunction
 
   task automatic track_apb();
@@ -438,64 +463,161 @@ module tb_out_monitor
 
   // Output frames
 
-  task automatic check_format(input int unsigned start);
+  function automatic bit [31:0] frame_crc(input int kind);
     bit [31:0] crc = 32'hFFFF_FFFF;
-    bit [63:0] word;
     crc_fill();
     for (int beat = 0; beat <= 10; beat++)
       for (int lane = 0; lane < 4; lane++)
-        crc = crc_word64(crc, frame_beats[beat][64*lane+:64]);
-    crc = ~crc;
-    if (frame_beats[11][31:0] != crc)
-      fail($sformatf("frame at %0d: CRC field %08h, CRC of beats 0 to 10 is %08h",
-                     start, frame_beats[11][31:0], crc));
-    if (frame_beats[11][255:32] != 0 || frame_beats[10] != 0)
-      fail($sformatf("frame at %0d: beat 10 or unused bits of beat 11 are not zero", start));
-    if (frame_beats[8][255:192] != 0 || frame_beats[9][255:192] != 0)
+        crc = crc_word64(crc, frame_beats[kind][beat][64*lane+:64]);
+    return ~crc;
+  endfunction
+
+  // Check the fields that beat 0 and beats 10 and 11 of both frames share
+  task automatic check_common(input int kind, input int unsigned start);
+    bit [31:0] crc;
+    crc = frame_crc(kind);
+    if (frame_beats[kind][11][31:0] != crc)
+      fail($sformatf("%s at %0d: CRC field %08h, CRC of beats 0 to 10 is %08h", kind_name(kind),
+                     start, frame_beats[kind][11][31:0], crc));
+    if (frame_beats[kind][11][255:32] != 0 || frame_beats[kind][10] != 0)
+      fail($sformatf("%s at %0d: beat 10 or unused bits of beat 11 are not zero", kind_name(kind),
+                     start));
+    if (frame_beats[kind][0][63:12] != 0)
+      fail($sformatf("%s at %0d: unused bits of beat 0 lane 0 are not zero", kind_name(kind), start));
+    for (int lane = 1; lane < 4; lane++)
+      if (frame_beats[kind][0][64*lane+28+:4] != 0 || frame_beats[kind][0][64*lane+60+:4] != 0)
+        fail($sformatf("%s at %0d: unused flag bits of beat 0 lane %0d are not zero", kind_name(kind),
+                       start, lane));
+  endtask
+
+  task automatic check_format(input int unsigned start);
+    bit [63:0] word;
+    check_common(JET_FRAME, start);
+    if (frame_beats[JET_FRAME][8][255:192] != 0 || frame_beats[JET_FRAME][9][255:192] != 0)
       fail($sformatf("frame at %0d: lane 3 of beat 8 or 9 is not zero", start));
     for (int size = 0; size < 3; size++)
-      if (frame_beats[8][64*size+33+:30] != 0 || frame_beats[9][64*size+33+:31] != 0)
+      if (frame_beats[JET_FRAME][8][64*size+33+:30] != 0 || frame_beats[JET_FRAME][9][64*size+33+:31] != 0)
         fail($sformatf("frame at %0d: unused bits of the size %0d missing HT are not zero", start, size));
-    if (frame_beats[0][63:12] != 0 || frame_beats[0][127:92] != 0
-        || frame_beats[0][191:156] != 0 || frame_beats[0][255:220] != 0)
-      fail($sformatf("frame at %0d: unused bits of beat 0 are not zero", start));
     for (int size = 0; size < 3; size++) begin
-      word = frame_beats[1][64*size+:64];
+      word = frame_beats[JET_FRAME][1][64*size+:64];
       if (word[31:21] != 0)
         fail($sformatf("frame at %0d: unused bits of the size %0d sum are not zero", start, size));
-      if (frame_beats[3+2*size][255:128] != 0)
+      if (frame_beats[JET_FRAME][3+2*size][255:128] != 0)
         fail($sformatf("frame at %0d: lanes 2 and 3 of beat %0d are not zero", start, 3 + 2 * size));
     end
-    if (frame_beats[1][255:192] != 0)
+    if (frame_beats[JET_FRAME][1][255:192] != 0)
       fail($sformatf("frame at %0d: lane 3 of beat 1 is not zero", start));
     for (int beat = 2; beat <= 7; beat++)
       for (int entry = 0; entry < 8; entry++)
-        if (frame_beats[beat][32*entry+28+:4] != 0)
+        if (frame_beats[JET_FRAME][beat][32*entry+28+:4] != 0)
           fail($sformatf("frame at %0d: jet word %0d of beat %0d has bits 31:28 set", start, entry, beat));
   endtask
 
-  task automatic start_frame();
+  function automatic bit [31:0] cluster_word(input int list, input int entry);
+    return frame_beats[CLUSTER_FRAME][2+2*list+entry/8][32*(entry%8)+:32];
+  endfunction
+
+  // Check the cluster frame against its layout, its counts and the order of its lists
+  // These checks read the frame alone. The expected file, from the model,
+  // decides every bit; this catches a frame that the model and the design
+  // would both get wrong in the same way.
+  task automatic check_cluster_format(input int unsigned start);
+    bit [31:0] word;
+    bit [31:0] previous;
+    int count;
+    int isolated;
+    int listed;
+    int listed_isolated;
+    bit ended;
+    string name;
+
+    check_common(CLUSTER_FRAME, start);
+    for (int beat = 6; beat <= 9; beat++)
+      if (frame_beats[CLUSTER_FRAME][beat] != 0)
+        fail($sformatf("cluster frame at %0d: beat %0d is not zero", start, beat));
+    if (frame_beats[CLUSTER_FRAME][1][255:32] != 0)
+      fail($sformatf("cluster frame at %0d: unused bits of beat 1 are not zero", start));
+    if (frame_beats[CLUSTER_FRAME][3][255:128] != 0 || frame_beats[CLUSTER_FRAME][5][255:128] != 0)
+      fail($sformatf("cluster frame at %0d: lanes 2 and 3 of beat 3 or 5 are not zero", start));
+    for (int list = 0; list < 2; list++) begin
+      name = list == 0 ? "e/gamma" : "tau";
+      count = frame_beats[CLUSTER_FRAME][1][16*list+:8];
+      isolated = frame_beats[CLUSTER_FRAME][1][16*list+8+:8];
+      if (count > CLU_COUNT_MAX || isolated > count)
+        fail($sformatf("cluster frame at %0d: %s count %0d, isolated count %0d", start, name, count,
+                       isolated));
+      listed = 0;
+      listed_isolated = 0;
+      ended = 0;
+      for (int entry = 0; entry < BEATS; entry++) begin
+        word = cluster_word(list, entry);
+        if (word[31:28] != 0)
+          fail($sformatf("cluster frame at %0d: %s entry %0d has bits 31:28 set", start, name, entry));
+        if (!word[27]) begin
+          if (word != 0)
+            fail($sformatf("cluster frame at %0d: empty %s entry %0d is not zero", start, name, entry));
+          ended = 1;
+          continue;
+        end
+        if (ended)
+          fail($sformatf("cluster frame at %0d: %s entry %0d follows an empty entry", start, name, entry));
+        if (word[23:19] < 6 || word[23:19] > 21 || word[18:13] > 39)
+          fail($sformatf("cluster frame at %0d: %s entry %0d at row %0d column %0d", start, name,
+                         entry, word[18:13], word[23:19]));
+        if (listed != 0 && (word[12:0] > previous[12:0]
+                            || (word[12:0] == previous[12:0]
+                                && {word[18:13], word[23:19]} <= {previous[18:13], previous[23:19]})))
+          fail($sformatf("cluster frame at %0d: %s entry %0d (%08h) is out of order after %08h", start,
+                         name, entry, word, previous));
+        listed++;
+        if (word[24])
+          listed_isolated++;
+        if (word[25])
+          cover_cluster_flags[0]++;
+        if (word[26])
+          cover_cluster_flags[1]++;
+        if (word[24])
+          cover_cluster_flags[2]++;
+        previous = word;
+      end
+      if (listed != (count < BEATS ? count : BEATS) || listed_isolated > isolated
+          || listed - listed_isolated > count - isolated)
+        fail($sformatf("cluster frame at %0d: %0d %s entries (%0d isolated) listed for counts %0d and %0d",
+                       start, listed, name, listed_isolated, count, isolated));
+      if (count > BEATS)
+        cover_cluster_full_list[list]++;
+      if (count != 0)
+        cover_cluster_counts[2*list]++;
+      if (isolated != 0)
+        cover_cluster_counts[2*list+1]++;
+    end
+  endtask
+
+  // Match a frame's beat 0 against the list, and the jet frame against the issued crossings
+  task automatic start_frame(input int kind, input logic [OUT_W-1:0] data);
     int number;
     int latency;
-    in_frame = 1;
-    frame_start = clock;
-    beat_count = 0;
-    frame_listed = 0;
+    in_frame[kind] = 1;
+    frame_start[kind] = clock;
+    beat_count[kind] = 0;
+    frame_listed[kind] = 0;
 
-    while (expect_frame_clock.size() != 0 && expect_frame_clock[0] < clock) begin
-      fail($sformatf("listed frame at %0d did not come", expect_frame_clock[0]));
-      frame_missed = 1;
-      drop_frame();
+    while (expect_frame_clock[kind].size() != 0 && expect_frame_clock[kind][0] < clock) begin
+      fail($sformatf("listed %s at %0d did not come", kind_name(kind), expect_frame_clock[kind][0]));
+      note_missed(kind);
+      drop_frame(kind);
     end
-    if (expect_frame_clock.size() != 0 && expect_frame_clock[0] == clock) begin
-      frame_listed = 1;
-      frame_expected = expect_frame_data[0];
-      frame_expected_beats = expect_frame_beats[0];
-      drop_frame();
+    if (expect_frame_clock[kind].size() != 0 && expect_frame_clock[kind][0] == clock) begin
+      frame_listed[kind] = 1;
+      frame_expected[kind] = expect_frame_data[kind][0];
+      frame_expected_beats[kind] = expect_frame_beats[kind][0];
+      drop_frame(kind);
     end
+    if (kind != JET_FRAME)
+      return;
 
     // Latency and numbering against the issued crossings
-    number = m_out_data[11:0];
+    number = data[11:0];
     while (issue_clock.size() != 0 && issue_clock[0] + FIRST_BEAT < clock) begin
       fail($sformatf("crossing %0d issued in clock %0d was lost (no frame in clock %0d)",
                      issue_crossing[0], issue_clock[0], issue_clock[0] + FIRST_BEAT));
@@ -543,95 +665,138 @@ module tb_out_monitor
     last_frame_crossing = number;
   endtask
 
-  task automatic drop_frame();
-    void'(expect_frame_clock.pop_front());
-    void'(expect_frame_data.pop_front());
-    void'(expect_frame_beats.pop_front());
+  task automatic note_missed(input int kind);
+    if (kind == JET_FRAME)
+      frame_missed = 1;
+    else
+      cluster_frame_missed = 1;
+  endtask
+
+  task automatic note_matched(input int kind);
+    if (kind == JET_FRAME) begin
+      frames_matched++;
+      frame_missed = 0;
+    end else begin
+      cluster_frames_matched++;
+      cluster_frame_missed = 0;
+    end
+  endtask
+
+  task automatic drop_frame(input int kind);
+    void'(expect_frame_clock[kind].pop_front());
+    void'(expect_frame_data[kind].pop_front());
+    void'(expect_frame_beats[kind].pop_front());
     records_consumed++;
   endtask
 
-  task automatic end_frame(input bit at_end);
+  task automatic end_frame(input int kind, input bit at_end);
     bit cut_by_reset;
     int cut_beats;
     int listed_beats;
+    int unsigned start;
+    int beats;
     string line;
+    string name;
 
     // A reset first sampled in beat j of a frame lets beats 0 to j leave
-    cut_by_reset = reset_recorded && reset_start >= frame_start && reset_start < frame_start + BEATS - 1;
-    cut_beats = cut_by_reset ? reset_start - frame_start + 1 : BEATS;
-    if (at_end && beat_count < BEATS) begin
-      $display("tb: frame at %0d cut after %0d beats by the end of the events", frame_start, beat_count);
-      frames_cut++;
-    end else if (beat_count != cut_beats) begin
+    start = frame_start[kind];
+    beats = beat_count[kind];
+    name = kind_name(kind);
+    cut_by_reset = reset_recorded && reset_start >= start && reset_start < start + BEATS - 1;
+    cut_beats = cut_by_reset ? reset_start - start + 1 : BEATS;
+    if (at_end && beats < BEATS) begin
+      $display("tb: %s at %0d cut after %0d beats by the end of the events", name, start, beats);
+      frames_cut[kind]++;
+    end else if (beats != cut_beats) begin
       if (cut_by_reset)
-        fail($sformatf("frame at %0d has %0d beats, the reset in clock %0d lets exactly %0d leave",
-                       frame_start, beat_count, reset_start, cut_beats));
+        fail($sformatf("%s at %0d has %0d beats, the reset in clock %0d lets exactly %0d leave",
+                       name, start, beats, reset_start, cut_beats));
       else
-        fail($sformatf("frame at %0d ended after %0d beats", frame_start, beat_count));
+        fail($sformatf("%s at %0d ended after %0d beats", name, start, beats));
     end else if (cut_by_reset) begin
-      $display("tb: frame at %0d cut after %0d beats by the reset in clock %0d", frame_start,
-               beat_count, reset_start);
-      frames_cut++;
-      cover_cut_beat[beat_count-1]++;
+      $display("tb: %s at %0d cut after %0d beats by the reset in clock %0d", name, start, beats,
+               reset_start);
+      frames_cut[kind]++;
+      if (kind == JET_FRAME)
+        cover_cut_beat[beats-1]++;
     end
-    if (beat_count == BEATS) begin
-      check_format(frame_start);
+    if (beats == BEATS) begin
+      if (kind == JET_FRAME)
+        check_format(start);
+      else
+        check_cluster_format(start);
       if (received_file != 0) begin
-        line = $sformatf("F %0d", frame_start);
+        line = $sformatf("%s %0d", kind == JET_FRAME ? "F" : "G", start);
         for (int beat = 0; beat < BEATS; beat++)
-          line = {line, $sformatf(" %064h", frame_beats[beat])};
+          line = {line, $sformatf(" %064h", frame_beats[kind][beat])};
         $fdisplay(received_file, "%s", line);
       end
     end
 
     // Compare with the expected file
-    if (!frame_listed) begin
+    if (!frame_listed[kind]) begin
       if (!at_end)
-        fail($sformatf("frame at %0d with %0d beats is not listed", frame_start, beat_count));
+        fail($sformatf("%s at %0d with %0d beats is not listed", name, start, beats));
     end else begin
-      listed_beats = frame_expected_beats;
-      if (beat_count != listed_beats && !(at_end && beat_count < listed_beats)) begin
-        fail($sformatf("frame at %0d has %0d beats, %0d are listed", frame_start, beat_count,
-                       listed_beats));
-        frame_listed = 0;
+      listed_beats = frame_expected_beats[kind];
+      if (beats != listed_beats && !(at_end && beats < listed_beats)) begin
+        fail($sformatf("%s at %0d has %0d beats, %0d are listed", name, start, beats, listed_beats));
+        frame_listed[kind] = 0;
       end
-      for (int beat = 0; beat < beat_count && beat < listed_beats; beat++)
-        if (frame_beats[beat] != frame_expected[OUT_W*beat+:OUT_W]) begin
-          fail($sformatf("frame at %0d beat %0d differs\n  expected %064h\n  seen     %064h",
-                         frame_start, beat, frame_expected[OUT_W*beat+:OUT_W], frame_beats[beat]));
-          frame_listed = 0;
+      for (int beat = 0; beat < beats && beat < listed_beats; beat++)
+        if (frame_beats[kind][beat] != frame_expected[kind][OUT_W*beat+:OUT_W]) begin
+          fail($sformatf("%s at %0d beat %0d differs\n  expected %064h\n  seen     %064h", name,
+                         start, beat, frame_expected[kind][OUT_W*beat+:OUT_W], frame_beats[kind][beat]));
+          frame_listed[kind] = 0;
         end
-      if (frame_listed) begin
-        frames_matched++;
-        frame_missed = 0;
+      if (frame_listed[kind]) begin
+        note_matched(kind);
         if (listed_beats < BEATS)
-          frames_cut_listed++;
+          frames_cut_listed[kind]++;
       end
     end
-    in_frame = 0;
+    in_frame[kind] = 0;
+  endtask
+
+  // Follow one frame output for a clock
+  task automatic track_frame(input int kind, input logic [OUT_W-1:0] data, input logic valid,
+                             input logic first);
+    if (in_frame[kind] && valid === 1'b1 && first !== 1'b1) begin
+      frame_beats[kind][beat_count[kind]] = data;
+      beat_count[kind]++;
+      if (beat_count[kind] == BEATS)
+        end_frame(kind, 0);
+      return;
+    end
+    if (in_frame[kind])
+      end_frame(kind, 0);
+    if (valid === 1'b1 && first === 1'b1) begin
+      start_frame(kind, data);
+      frame_beats[kind][0] = data;
+      beat_count[kind] = 1;
+    end else if (valid === 1'b1) begin
+      fail($sformatf("%s valid is high outside a frame without first", kind_name(kind)));
+    end else if (first === 1'b1) begin
+      fail($sformatf("%s first is high while valid is low", kind_name(kind)));
+    end else if (seen_reset_release && data !== '0) begin
+      fail($sformatf("%s data is not zero while valid is low", kind_name(kind)));
+    end
   endtask
 
   task automatic track_output();
-    if (in_frame && m_out_valid === 1'b1 && m_out_first !== 1'b1) begin
-      frame_beats[beat_count] = m_out_data;
-      beat_count++;
-      if (beat_count == BEATS)
-        end_frame(0);
-      return;
+    // The cluster frame leaves in the clocks of the jet frame, and its beat 0
+    // carries the same crossing number and lane flags
+    if (m_clu_valid !== m_out_valid || m_clu_first !== m_out_first) begin
+      pin_mismatches++;
+      if (pin_mismatches <= 5)
+        fail($sformatf("m_clu_valid %b m_clu_first %b differ from m_out_valid %b m_out_first %b",
+                       m_clu_valid, m_clu_first, m_out_valid, m_out_first));
+    end else if (m_out_valid === 1'b1 && m_out_first === 1'b1 && m_clu_data !== m_out_data) begin
+      fail($sformatf("beat 0 of the cluster frame differs from beat 0 of the jet frame\n  jet     %064h\n  cluster %064h",
+                     m_out_data, m_clu_data));
     end
-    if (in_frame)
-      end_frame(0);
-    if (m_out_valid === 1'b1 && m_out_first === 1'b1) begin
-      start_frame();
-      frame_beats[0] = m_out_data;
-      beat_count = 1;
-    end else if (m_out_valid === 1'b1) begin
-      fail("m_out_valid is high outside a frame without m_out_first");
-    end else if (m_out_first === 1'b1) begin
-      fail("m_out_first is high while m_out_valid is low");
-    end else if (seen_reset_release && m_out_data !== '0) begin
-      fail("m_out_data is not zero while m_out_valid is low");
-    end
+    track_frame(JET_FRAME, m_out_data, m_out_valid, m_out_first);
+    track_frame(CLUSTER_FRAME, m_clu_data, m_clu_valid, m_clu_first);
   endtask
 
   always @(posedge clk) begin
@@ -645,21 +810,24 @@ module tb_out_monitor
     if (psel && penable && pready === 1'b1 && expect_response_clock.size() != 0
         && expect_response_clock[0] == clock)
       prdata_known = expect_response_mask[0];
-    if (seen_reset_release && $isunknown({m_out_data, m_out_valid, m_out_first, pready,
-                                          prdata & prdata_known, pslverr})) begin
+    if (seen_reset_release && $isunknown({m_out_data, m_out_valid, m_out_first, m_clu_data,
+                                          m_clu_valid, m_clu_first, pready, prdata & prdata_known,
+                                          pslverr})) begin
       unknown_clocks++;
       if (unknown_clocks <= 5)
-        fail($sformatf("X or Z on an output: valid %b first %b pready %b pslverr %b", m_out_valid,
-                       m_out_first, pready, pslverr));
+        fail($sformatf("X or Z on an output: valid %b first %b cluster valid %b first %b pready %b pslverr %b",
+                       m_out_valid, m_out_first, m_clu_valid, m_clu_first, pready, pslverr));
     end
 
     track_timing();
 
     // Check the pins that reset holds low after its first clock
     if (!rst_n && reset_applied && clock != reset_start
-        && (m_out_valid === 1'b1 || m_out_first === 1'b1 || pready === 1'b1))
-      fail($sformatf("clock %0d of the reset from clock %0d: valid %b first %b pready %b", clock - reset_start,
-                     reset_start, m_out_valid, m_out_first, pready));
+        && (m_out_valid === 1'b1 || m_out_first === 1'b1 || m_clu_valid === 1'b1
+            || m_clu_first === 1'b1 || pready === 1'b1))
+      fail($sformatf("clock %0d of the reset from clock %0d: valid %b first %b cluster valid %b first %b pready %b",
+                     clock - reset_start, reset_start, m_out_valid, m_out_first, m_clu_valid,
+                     m_clu_first, pready));
     if (rst_n && !rst_previous)
       reset_end_clock = clock;
     rst_previous = rst_n;
@@ -679,11 +847,13 @@ module tb_out_monitor
       void'(issue_crossing.pop_front());
       void'(issue_after_lock.pop_front());
     end
-    while (expect_frame_clock.size() != 0 && expect_frame_clock[0] < clock && !in_frame) begin
-      fail($sformatf("listed frame at %0d did not come", expect_frame_clock[0]));
-      frame_missed = 1;
-      drop_frame();
-    end
+    for (int kind = 0; kind < FRAME_KINDS; kind++)
+      while (expect_frame_clock[kind].size() != 0 && expect_frame_clock[kind][0] < clock
+             && !in_frame[kind]) begin
+        fail($sformatf("listed %s at %0d did not come", kind_name(kind), expect_frame_clock[kind][0]));
+        note_missed(kind);
+        drop_frame(kind);
+      end
     while (expect_response_clock.size() != 0 && expect_response_clock[0] < clock) begin
       fail($sformatf("listed register response in clock %0d did not come", expect_response_clock[0]));
       response_missed = 1;
@@ -696,12 +866,17 @@ module tb_out_monitor
   task automatic finish();
     if (unknown_clocks > 5)
       fail($sformatf("X or Z on an output in %0d clocks in all", unknown_clocks));
-    if (in_frame)
-      end_frame(1);
-    while (expect_frame_clock.size() != 0) begin
-      fail($sformatf("listed frame at %0d did not come", expect_frame_clock[0]));
-      frame_missed = 1;
-      drop_frame();
+    if (pin_mismatches > 5)
+      fail($sformatf("the cluster frame's valid or first differed from the jet frame's in %0d clocks in all",
+                     pin_mismatches));
+    for (int kind = 0; kind < FRAME_KINDS; kind++) begin
+      if (in_frame[kind])
+        end_frame(kind, 1);
+      while (expect_frame_clock[kind].size() != 0) begin
+        fail($sformatf("listed %s at %0d did not come", kind_name(kind), expect_frame_clock[kind][0]));
+        note_missed(kind);
+        drop_frame(kind);
+      end
     end
     while (expect_response_clock.size() != 0) begin
       fail($sformatf("listed register response in clock %0d did not come", expect_response_clock[0]));

@@ -2,7 +2,9 @@
 `timescale 1ns / 1ps
 package tb_pkg;
 
-  localparam int LANES = 28;
+  localparam int LANES = 56;
+  localparam int COLUMNS = 28;
+  localparam int HAD_LANE0 = 28;
   localparam int ROWS = 40;
   localparam int LANE_W = 48;
   localparam int BEATS = 12;
@@ -14,14 +16,21 @@ package tb_pkg;
 
   localparam bit [15:0] ADDR_CTRL = 16'h0004;
   localparam bit [15:0] ADDR_ORBIT_LEN = 16'h000C;
-  localparam bit [15:0] ADDR_SPY_FIRST = 16'h8000;
+  localparam bit [15:0] ADDR_SPY_FIRST = 16'h2000;
   localparam bit [15:0] ADDR_SPY_OUT_FIRST = 16'hE000;
-  localparam bit [15:0] ADDR_SPY_OUT_END = 16'hEC00;
-  localparam int SPY_IN_WORDS = 42;
+  localparam bit [15:0] ADDR_SPY_OUT_END = 16'hF800;
+  localparam int SPY_IN_WORDS = 84;
   localparam int COUNTER_KINDS = 3;
   localparam int COUNT_W = 16;
 
   localparam int CTRL_RESYNC = 1;
+
+  // Output frames: the jet frame and the cluster frame
+  localparam int FRAME_KINDS = 2;
+  localparam int JET_FRAME = 0;
+  localparam int CLUSTER_FRAME = 1;
+  localparam int FLAGS_HAD_BIT = 32;
+  localparam int CLU_COUNT_MAX = 160;
 
   bit [31:0] crc_table[256];
   bit crc_ready = 0;

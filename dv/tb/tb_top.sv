@@ -19,6 +19,9 @@ module tb_top;
   logic [OUT_W-1:0] m_out_data;
   logic m_out_valid;
   logic m_out_first;
+  logic [OUT_W-1:0] m_clu_data;
+  logic m_clu_valid;
+  logic m_clu_first;
   logic s_apb_psel;
   logic s_apb_penable;
   logic s_apb_pwrite;
@@ -30,8 +33,10 @@ module tb_top;
   logic [31:0] s_apb_prdata;
   logic s_apb_pslverr;
   int unsigned frames_matched;
+  int unsigned cluster_frames_matched;
   int unsigned responses_matched;
   bit frame_missed;
+  bit cluster_frame_missed;
   bit response_missed;
 
   always #(HALF_PERIOD) clk = ~clk;
@@ -45,6 +50,9 @@ module tb_top;
       .m_out_data   (m_out_data),
       .m_out_valid  (m_out_valid),
       .m_out_first  (m_out_first),
+      .m_clu_data   (m_clu_data),
+      .m_clu_valid  (m_clu_valid),
+      .m_clu_first  (m_clu_first),
       .s_apb_psel   (s_apb_psel),
       .s_apb_penable(s_apb_penable),
       .s_apb_pwrite (s_apb_pwrite),
@@ -83,6 +91,9 @@ module tb_top;
       .m_out_data        (m_out_data),
       .m_out_valid       (m_out_valid),
       .m_out_first       (m_out_first),
+      .m_clu_data        (m_clu_data),
+      .m_clu_valid       (m_clu_valid),
+      .m_clu_first       (m_clu_first),
       .psel              (s_apb_psel),
       .penable           (s_apb_penable),
       .pwrite            (s_apb_pwrite),
@@ -92,18 +103,22 @@ module tb_top;
       .pready            (s_apb_pready),
       .prdata            (s_apb_prdata),
       .pslverr           (s_apb_pslverr),
-      .frames_matched    (frames_matched),
-      .responses_matched (responses_matched),
-      .frame_missed      (frame_missed),
-      .response_missed   (response_missed)
+      .frames_matched        (frames_matched),
+      .cluster_frames_matched(cluster_frames_matched),
+      .responses_matched     (responses_matched),
+      .frame_missed          (frame_missed),
+      .cluster_frame_missed  (cluster_frame_missed),
+      .response_missed       (response_missed)
   );
 
   tb_watchdog u_watchdog (
       .clk              (clk),
-      .frames_matched   (frames_matched),
-      .responses_matched(responses_matched),
-      .frame_missed     (frame_missed),
-      .response_missed  (response_missed)
+      .frames_matched        (frames_matched),
+      .cluster_frames_matched(cluster_frames_matched),
+      .responses_matched     (responses_matched),
+      .frame_missed          (frame_missed),
+      .cluster_frame_missed  (cluster_frame_missed),
+      .response_missed       (response_missed)
   );
 
   // Run settings
@@ -158,6 +173,7 @@ module tb_top;
   int unsigned cover_crc_bad;
   int unsigned cover_trailer_marker;
   int unsigned cover_lane_off;
+  int unsigned cover_one_layer;
   int unsigned cover_mark_phase[BEATS];
   int unsigned cover_reset_mid;
   int unsigned cover_apb_read;
@@ -222,8 +238,8 @@ module tb_top;
       return;
     end
     line_number = 1;
-    if ($fgets(line, events_file) <= 0 || line.substr(0, 11) != "sfj-events 1")
-      event_error("first line is not 'sfj-events 1'");
+    if ($fgets(line, events_file) <= 0 || line.substr(0, 11) != "sfj-events 2")
+      event_error("first line is not 'sfj-events 2'");
     reset_clocks = 1;
     idle_clocks = 0;
     read_record();
@@ -403,6 +419,9 @@ module tb_top;
     end
 
     // Count the stimulus
+    for (int column = 0; column < COLUMNS; column++)
+      if (lane_fault(column) != lane_fault(HAD_LANE0 + column))
+        cover_one_layer++;
     for (int index = 0; index < LANES; index++) begin
       if (lane_off[index]) begin
         cover_lane_off++;
@@ -453,6 +472,12 @@ module tb_top;
     slot_count++;
     check_end();
   endtask
+
+  // Any fault of a lane's frame in the current slot
+  function automatic bit lane_fault(input int lane);
+    return lane_off[lane] || lane_crossing[lane] != slot_crossing || lane_header_marker[lane] != 8'hA5
+           || lane_crc_bad[lane] || lane_trailer_marker[lane] != 8'h5A;
+  endfunction
 
   // Set every driven pin for the given clock
   task automatic prepare_clock(input int unsigned clock);
@@ -544,9 +569,10 @@ module tb_top;
         break;
       prepare_clock(clock + 1);
       if ((clock - base) % (BEATS * PROGRESS_SLOTS) == 0 && clock > base)
-        $display("tb: clock %0d, slot %0d: %0d frames and %0d responses matched, %0d errors",
+        $display("tb: clock %0d, slot %0d: %0d frames, %0d cluster frames and %0d responses matched, %0d errors",
                  clock, (clock - base) / BEATS, u_monitor.frames_matched,
-                 u_monitor.responses_matched, u_monitor.errors + errors);
+                 u_monitor.cluster_frames_matched, u_monitor.responses_matched,
+                 u_monitor.errors + errors);
       if (u_watchdog.fired || u_monitor.errors + errors + u_apb.errors >= max_errors) begin
         $display("ERROR: tb: clock %0d: run stopped early", clock);
         errors++;
@@ -572,9 +598,12 @@ module tb_top;
     $display("tb: %0d slots, %0d lane frames, %0d register transfers, %0d orbit markers, %0d resets",
              slot_count, u_lanes.frames_built, u_apb.transfers, mark_count, reset_count);
     $display("tb: %0d frames matched (%0d of them cut by reset), %0d cut by reset or the end, %0d responses matched",
-             u_monitor.frames_matched, u_monitor.frames_cut_listed, u_monitor.frames_cut,
-             u_monitor.responses_matched);
-    if (u_monitor.frames_cut != 0)
+             u_monitor.frames_matched, u_monitor.frames_cut_listed[JET_FRAME],
+             u_monitor.frames_cut[JET_FRAME], u_monitor.responses_matched);
+    $display("tb: %0d cluster frames matched (%0d of them cut by reset), %0d cut by reset or the end",
+             u_monitor.cluster_frames_matched, u_monitor.frames_cut_listed[CLUSTER_FRAME],
+             u_monitor.frames_cut[CLUSTER_FRAME]);
+    if (u_monitor.frames_cut[JET_FRAME] != 0)
       $display("tb: frames cut by reset after beat 0-10: %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
                u_monitor.cover_cut_beat[0], u_monitor.cover_cut_beat[1], u_monitor.cover_cut_beat[2],
                u_monitor.cover_cut_beat[3], u_monitor.cover_cut_beat[4], u_monitor.cover_cut_beat[5],
@@ -587,8 +616,9 @@ module tb_top;
     $display("tb: cover skew 0-6: %0d %0d %0d %0d %0d %0d %0d, skew drops %0d", cover_skew[0],
              cover_skew[1], cover_skew[2], cover_skew[3], cover_skew[4], cover_skew[5],
              cover_skew[6], cover_skew_drop);
-    $display("tb: cover lane errors: slips %0d, header markers %0d, bad CRCs %0d, trailer markers %0d, lanes off %0d",
-             cover_slip, cover_header_marker, cover_crc_bad, cover_trailer_marker, cover_lane_off);
+    $display("tb: cover lane errors: slips %0d, header markers %0d, bad CRCs %0d, trailer markers %0d, lanes off %0d, columns with a fault in one layer only %0d",
+             cover_slip, cover_header_marker, cover_crc_bad, cover_trailer_marker, cover_lane_off,
+             cover_one_layer);
     $display("tb: cover markers in phase 0-11: %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
              cover_mark_phase[0], cover_mark_phase[1], cover_mark_phase[2], cover_mark_phase[3],
              cover_mark_phase[4], cover_mark_phase[5], cover_mark_phase[6], cover_mark_phase[7],
@@ -599,12 +629,23 @@ module tb_top;
     $display("tb: cover frames back to back %0d, orbit wraps %0d, relocks %0d, PSLVERR %0d, transfers with wait states %0d, first-clock accesses after reset %0d, frames cut by reset %0d",
              u_monitor.cover_back_to_back, u_monitor.cover_wrap, u_monitor.cover_relock,
              u_monitor.cover_slave_error, u_monitor.cover_wait_states,
-             u_monitor.cover_first_clock_access, u_monitor.frames_cut_listed);
+             u_monitor.cover_first_clock_access, u_monitor.frames_cut_listed[JET_FRAME]);
     $display("tb: cover register accesses with one wait state %0d, spy memory accesses with three %0d",
              u_monitor.cover_register_waits, u_monitor.cover_spy_memory_waits);
     if (u_monitor.records_consumed != u_monitor.records_total) begin
       $display("ERROR: tb: %0d of %0d expected records consumed", u_monitor.records_consumed,
                u_monitor.records_total);
+      total_errors++;
+    end
+    $display("tb: cover cluster frames with e/gamma %0d, isolated e/gamma %0d, tau %0d, isolated tau %0d, more than 12 e/gamma %0d, more than 12 tau %0d",
+             u_monitor.cover_cluster_counts[0], u_monitor.cover_cluster_counts[1],
+             u_monitor.cover_cluster_counts[2], u_monitor.cover_cluster_counts[3],
+             u_monitor.cover_cluster_full_list[0], u_monitor.cover_cluster_full_list[1]);
+    $display("tb: cover listed clusters saturated %0d, suspect %0d, isolated %0d",
+             u_monitor.cover_cluster_flags[0], u_monitor.cover_cluster_flags[1],
+             u_monitor.cover_cluster_flags[2]);
+    if (u_monitor.frames_matched != 0 && u_monitor.cluster_frames_matched == 0) begin
+      $display("ERROR: tb: jet frames were matched but no cluster frame was");
       total_errors++;
     end
     if (u_monitor.frames_matched + u_monitor.responses_matched == 0) begin
