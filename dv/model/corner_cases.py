@@ -14,7 +14,10 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import sfj_events  # noqa: E402
 import sfj_model  # noqa: E402
-from sfj_model import CORE_FIRST, CORE_COLS, HALF, JET_ET_MAX, LANES, LIST_LENGTH, RECIPROCAL, ROWS, SIZES  # noqa: E402
+from sfj_events import COLUMNS  # noqa: E402
+from sfj_model import CORE_FIRST, CORE_COLS, HALF, JET_ET_MAX, LIST_LENGTH, RECIPROCAL, ROWS, SIZES  # noqa: E402
+
+LANES = COLUMNS
 
 CORE = range(CORE_FIRST, CORE_FIRST + CORE_COLS)
 GROUP_ROWS = 4
@@ -62,6 +65,14 @@ CROSSING_CASES = [
     "swap on a crossing with a bad CRC",
     "swap request held by swap_enable low",
 ]
+
+
+def column_flags(flags):
+    """Flags of the 28 sector columns: a column's flag is that of either of its lanes."""
+    flags = np.asarray(flags, bool)
+    if flags.shape[-1] == 2 * COLUMNS:
+        return flags[..., :COLUMNS] | flags[..., COLUMNS:]
+    return flags
 
 
 def conditioned(raw, config):
@@ -123,7 +134,7 @@ class Finder:
             config = model.configs[crossing.config]
             raw = model.towers[position]
             et, saturated, bad = conditioned(raw, config)
-            errors = model.missing[position] | model.mismatch[position] | model.badcrc[position]
+            errors = column_flags(model.missing[position] | model.mismatch[position] | model.badcrc[position])
             for s in range(SIZES):
                 self.size(s, position, crossing, config, et, saturated, bad, errors)
         self.crossings()
@@ -264,7 +275,7 @@ class Finder:
                 offset = reach[0] - x
                 names = {-(h + 2): ("bad CRC at x-h-2 flags", 1), h + 2: ("bad CRC at x+h+2 flags", 1),
                          -(h + 3): ("bad CRC at x-h-3 does not flag", 0), h + 3: ("bad CRC at x+h+3 does not flag", 0)}
-                if offset in names and self.model.badcrc[position][reach[0]]:
+                if offset in names and column_flags(self.model.badcrc[position])[reach[0]]:
                     name, flagged = names[offset]
                     if jet["suspect"] != flagged:
                         self.disagreements.append(f"size {s}, {at}: lane {reach[0]} gives suspect {jet['suspect']}")

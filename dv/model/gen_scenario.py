@@ -152,7 +152,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import corner_cases  # noqa: E402
 import sfj_events  # noqa: E402
 import sfj_model  # noqa: E402
-from sfj_events import LANES, ROWS  # noqa: E402
+from sfj_events import COLUMNS, HAD_LANE0, LANES, ROWS  # noqa: E402
 from sfj_model import (FIRST_BEAT, LAST_BEAT, RESYNC_IGNORE, SPY_FREEZE_SEEN, SPY_PLAY_END,  # noqa: E402
                        SPY_TRIGGER_SEEN)
 
@@ -207,30 +207,49 @@ def MISS_CNT(i):
 
 
 def MISM_CNT(i):
-    return 0x880 + 4 * i
-
-
-def CRC_CNT(i):
     return 0x900 + 4 * i
 
 
-SPY_CTRL = 0x0A00
-SPY_CMD = 0x0A04
-SPY_STATUS = 0x0A08
-SPY_PLAY = 0x0A0C
+def CRC_CNT(i):
+    return 0xA00 + 4 * i
+
+
+# Cluster thresholds: offset, field width and reset value
+NOISE_EM = 0x00A0
+NOISE_HAD = 0x00A4
+ROI_THR = 0x00A8
+EG_THR = 0x00AC
+EG_HAD_VETO = 0x00B0
+EG_EM_ISO = 0x00B4
+EG_HAD_ISO = 0x00B8
+TAU_THR = 0x00BC
+TAU_EM_ISO = 0x00C0
+CLUSTER_REGISTERS = {NOISE_EM: (10, 0), NOISE_HAD: (10, 0), ROI_THR: (13, 10), EG_THR: (11, 10),
+                     EG_HAD_VETO: (12, 0xFFF), EG_EM_ISO: (14, 0), EG_HAD_ISO: (14, 0), TAU_THR: (13, 10),
+                     TAU_EM_ISO: (14, 0)}
+
+SPY_CTRL = 0x0C00
+SPY_CMD = 0x0C04
+SPY_STATUS = 0x0C08
+SPY_PLAY = 0x0C0C
 ARM, STOP, PLAY = 1, 2, 4
+SPY_ROWS = 96
+SPY_IN_WORDS = 84
+SPY_IN_ROW = 512
+SPY_OUT_WORDS = 16
+SPY_OUT_ROW = 64
 
 
 def SPY_TAG(i):
-    return 0x0A10 + 4 * i
+    return 0x0C10 + 4 * i
 
 
 def SPY_IN(row, word):
-    return 0x8000 + 256 * row + 4 * word
+    return 0x2000 + SPY_IN_ROW * row + 4 * word
 
 
 def SPY_OUT(row, word):
-    return 0xE000 + 32 * row + 4 * word
+    return 0xE000 + SPY_OUT_ROW * row + 4 * word
 
 
 def spy_ctrl(count, xnum=None, errors=False):
@@ -250,9 +269,9 @@ WRITE_DONE = 2
 
 def transfer_length(addr):
     addr &= 0xFFFC
-    if 0x8000 <= addr < 0xE000 and (addr & 0xFF) < 4 * 42:
+    if SPY_IN(0, 0) <= addr < SPY_OUT(0, 0) and (addr % SPY_IN_ROW) < 4 * SPY_IN_WORDS:
         return SPY_SPACING
-    if 0xE000 <= addr < 0xE000 + 32 * 96:
+    if SPY_OUT(0, 0) <= addr < SPY_OUT(SPY_ROWS, 0):
         return SPY_SPACING
     return APB_SPACING
 
@@ -269,13 +288,68 @@ def occupancy(record):
 TAIL = 96 + (LAST_BEAT + 1) % 12
 
 
-class Scenario:
-    """An event file under construction, with APB spacing kept."""
+class ColumnEvents(sfj_events.Events):
+    """Event records with one lane per sector column and unsplit towers.
 
-    def __init__(self, name, seed, slots, reset=4, idle=8, end=TAIL):
+    Lane options and towers are set per column; two_layers() turns them into
+    the 56 lanes of the event file.
+    """
+
+    def _alloc(self, count):
+        self.skew = np.zeros((count, COLUMNS), np.int8)
+        self.hdrx = np.full((count, COLUMNS), -1, np.int32)
+        self.hdrm = np.full((count, COLUMNS), sfj_events.HEADER_MARKER, np.int16)
+        self.trlm = np.full((count, COLUMNS), sfj_events.TRAILER_MARKER, np.int16)
+        self.crcbad = np.zeros((count, COLUMNS), bool)
+        self.off = np.zeros((count, COLUMNS), bool)
+        self.towers = np.zeros((count, COLUMNS, ROWS), np.uint16)
+        # Towers that go whole to the EM layer, with zero in the hadronic one
+        self.whole = np.zeros((count, COLUMNS, ROWS), bool)
+
+
+def two_layers(plan, rng, chunk=1000):
+    """Event file of 56 lanes from a column plan.
+
+    Every lane option goes to both lanes of its column and every tower is
+    split into layers that sum to it, so the jet path sees the towers and
+    the lane errors of the plan.
+    """
+    count = len(plan.slots)
+    events = sfj_events.Events(0, plan.reset, plan.idle, plan.end)
+    events._alloc(count)
+    events.slots = plan.slots
+    events.comments = plan.comments
+    for what in sfj_events.LANE_OPTIONS:
+        getattr(events, what)[:, :COLUMNS] = getattr(plan, what)
+    sfj_events.mirror_columns(events)
+
+    # Split the towers a chunk of slots at a time to keep the arrays small
+    for first in range(0, count, chunk):
+        words = plan.towers[first : first + chunk].transpose(0, 2, 1)
+        whole = plan.whole[first : first + chunk].transpose(0, 2, 1)
+        layers = sfj_events.split_towers(words, rng)
+        layers[..., :COLUMNS] = np.where(whole, words, layers[..., :COLUMNS])
+        layers[..., COLUMNS:] = np.where(whole, 0, layers[..., COLUMNS:])
+        events.towers[first : first + chunk] = layers.transpose(0, 2, 1)
+    return events
+
+
+class Scenario:
+    """An event file under construction, with APB spacing kept.
+
+    A scenario of columns (the default) sets lane options and towers per
+    sector column, and the file gets both layers of each. A layered
+    scenario sets the 56 lanes and both layers itself.
+    """
+
+    def __init__(self, name, seed, slots, reset=4, idle=8, end=TAIL, layered=False):
         self.name = name
+        self.seed = seed
         self.rng = np.random.default_rng(seed)
-        self.events = sfj_events.Events(slots, reset, idle, end)
+        # Split with a generator of its own, so that the physics of a scenario stays that of its seed
+        self.split_rng = np.random.default_rng([seed, LANES])
+        self.layered = layered
+        self.events = (sfj_events.Events if layered else ColumnEvents)(slots, reset, idle, end)
         self.events.comments.append(f"generated by gen_scenario.py --scenario {name} --seed {seed}")
         self.apb_setups = []
         # Let a transfer start in the clock after the previous one completes
@@ -316,7 +390,7 @@ class Scenario:
             low, high = phase, 6
         else:
             slot, low, high = slot + 1, 0, phase - 6
-        skews = self.rng.integers(low, high + 1, LANES)
+        skews = self.rng.integers(low, high + 1, COLUMNS)
         for n, k in enumerate(range(slot, last_slot)):
             self.events.slots[k].xnum = n % orbit_len
             self.events.skew[k] = skews
@@ -369,29 +443,39 @@ class Scenario:
     # Physics
 
     def set_towers(self, slot, towers):
-        """towers: rows by columns of 12-bit tower words."""
+        """towers: rows by columns of 12-bit tower words, EM columns then hadronic in a layered scenario."""
+        towers = np.asarray(towers)
+        if self.layered and towers.shape[1] == COLUMNS:
+            towers = sfj_events.split_towers(towers, self.split_rng)
         self.events.towers[slot] = np.asarray(towers, np.uint16).T
+
+    def file_events(self):
+        """The events of the file, both layers of every column."""
+        if self.layered:
+            return self.events
+        return two_layers(self.events, self.split_rng)
 
     def write_file(self, path):
         started = time.time()
         print(f"gen_scenario: writing {path} ({self.slots} slots)", flush=True)
-        sfj_events.write(self.events, path, progress=lambda k: print(f"gen_scenario: slot {k}", flush=True))
+        sfj_events.write(self.file_events(), path,
+                         progress=lambda k: print(f"gen_scenario: slot {k}", flush=True))
         print(f"gen_scenario: done in {time.time() - started:.1f} s", flush=True)
 
 
 # Physics helpers on rows by columns ET arrays (int, may exceed 1023 until packed)
 
 def empty():
-    return np.zeros((ROWS, LANES), np.int64)
+    return np.zeros((ROWS, COLUMNS), np.int64)
 
 
 def pileup(rng, mean):
-    return rng.poisson(mean, (ROWS, LANES)).astype(np.int64)
+    return rng.poisson(mean, (ROWS, COLUMNS)).astype(np.int64)
 
 
 def gaussian_jet(et, rng, row, col, energy, sigma):
     rows = np.arange(ROWS)[:, None]
-    cols = np.arange(LANES)[None, :]
+    cols = np.arange(COLUMNS)[None, :]
     shape = np.exp(-((rows - row) ** 2 + (cols - col) ** 2) / (2 * sigma * sigma))
     et += np.rint(energy * shape / shape.sum()).astype(np.int64)
 
@@ -401,7 +485,7 @@ def compact_jet(et, row, col, centre, ring, size=3):
     for dr in range(low, low + size):
         for dc in range(low, low + size):
             r, c = row + dr, col + dc
-            if 0 <= r < ROWS and 0 <= c < LANES:
+            if 0 <= r < ROWS and 0 <= c < COLUMNS:
                 et[r, c] += ring
     et[row, col] += centre - ring
 
@@ -427,7 +511,7 @@ def random_physics(rng, busy=False):
     for _ in range(jets):
         kind = rng.random()
         row = rng.integers(0, ROWS)
-        col = rng.integers(0, LANES)
+        col = rng.integers(0, COLUMNS)
         if kind < 0.55:
             gaussian_jet(et, rng, row + rng.random(), col + rng.random(), rng.uniform(20, 1500), rng.uniform(0.5, 1.8))
         elif kind < 0.7:
@@ -507,11 +591,11 @@ def scenario_random(sc, crossings):
     configure_at_lock(sc, pairs, lock)
     sc.mark(lock)
     sc.number(lock)
-    skews = rng.integers(0, 7, LANES)
+    skews = rng.integers(0, 7, COLUMNS)
     for k in range(lock, lock + count):
         sc.set_towers(k, random_physics(rng))
-        change = rng.random(LANES) < 0.03
-        skews = np.where(change, rng.integers(0, 7, LANES), skews)
+        change = rng.random(COLUMNS) < 0.03
+        skews = np.where(change, rng.integers(0, 7, COLUMNS), skews)
         sc.events.skew[k] = skews
         if k % 400 == 0:
             sc.read(sc.free(sc.clock(k, 3)), LATENCY)
@@ -528,7 +612,7 @@ def scenario_full_occupancy(sc, crossings):
     configure_at_lock(sc, pairs, lock)
     sc.mark(lock)
     sc.number(lock)
-    sc.events.skew[:] = rng.integers(0, 7, LANES)
+    sc.events.skew[:] = rng.integers(0, 7, COLUMNS)
     for k in range(lock, lock + count):
         if k % 2000 == 0:
             print(f"gen_scenario: crossing {k - lock}", flush=True)
@@ -619,7 +703,7 @@ def scenario_eta_edge(sc, crossings):
     cases = []
     for row in (0, 1, 38, 39):
         for col, energy in ((12, 200), (8, 60), (19, 400)):
-            et = np.ones((ROWS, LANES), np.int64)
+            et = np.ones((ROWS, COLUMNS), np.int64)
             et[row, col] = energy
             cases.append((pack(et), f"tower of {energy} at ({row},{col}) over 1 count of pileup"))
     for row in (0, 1, 38, 39):
@@ -660,11 +744,11 @@ def scenario_pileup_above(sc, crossings):
     pairs = [(PU_CAP, 40), (SEED_THR(0), 10), (SEED_THR(1), 10), (SEED_THR(2), 10)]
     cases = []
     for gap in (3, 5, 9):
-        et = np.full((ROWS, LANES), 35, np.int64)
+        et = np.full((ROWS, COLUMNS), 35, np.int64)
         et[12:30, 14 - gap // 2 : 14 - gap // 2 + gap] = 0
         et[20, 14] = 12
         cases.append((pack(et), f"seed of 12 in a gap {gap} columns wide, rows of 35 below the cap of 40"))
-    et = np.full((ROWS, LANES), 39, np.int64)
+    et = np.full((ROWS, COLUMNS), 39, np.int64)
     et[:, 10:18] = 0
     et[5, 13] = 25
     et[30, 14] = 39
@@ -689,11 +773,11 @@ def scenario_lane_errors(sc, crossings):
 
     # Several lanes at once, all faults in one crossing
     plans.append(([(0, "hdrm"), (1, "hdrx"), (2, "crcbad"), (3, "trlm"), (27, "off")], (15, 10), "faults on five lanes"))
-    plans.append(([(lane, "crcbad") for lane in range(LANES)], (30, 18), "bad CRC on every lane"))
-    plans.append(([(lane, "hdrm") for lane in range(LANES)], (30, 18), "no header on any lane"))
+    plans.append(([(lane, "crcbad") for lane in range(COLUMNS)], (30, 18), "bad CRC on every lane"))
+    plans.append(([(lane, "hdrm") for lane in range(COLUMNS)], (30, 18), "no header on any lane"))
 
     count = len(plans) + 20
-    sc.__init__(sc.name, SEEDS["lane_errors"], lock + count + 50)
+    sc.__init__(sc.name, SEEDS["lane_errors"], lock + count + 90)
     sc.mark(lock)
     sc.number(lock)
     k = lock
@@ -763,6 +847,7 @@ def scenario_stuck_tower(sc, crossings):
             # Row 4(w-1)+3 of 0xA53 puts 8'hA5 in bits 47:40 of data word w; row 4(w-1) stays 0x0FF
             sc.events.towers[k, lane, row] = 0xA53
             sc.events.towers[k, lane, row - 3] = 0x0FF
+            sc.events.whole[k, lane, [row, row - 3]] = True
         sc.events.skew[lost - 3 :, lane] = skew
         sc.events.hdrm[lost, lane] = 0x00
         phase = skew + row // 4 + 1
@@ -963,7 +1048,7 @@ def scenario_resync(sc, crossings):
         et = pileup(rng, 1.0)
         gaussian_jet(et, rng, rng.uniform(0, 39), rng.uniform(6, 21), rng.uniform(60, 800), 1.0)
         sc.set_towers(k, pack(et))
-        sc.events.skew[k] = np.arange(LANES) % 3
+        sc.events.skew[k] = np.arange(COLUMNS) % 3
 
     lock = pre
     sc.mark(lock)
@@ -1082,19 +1167,22 @@ def scenario_registers(sc, crossings):
     from sfj_model import SHADOW
 
     addresses = [0x0000, 0x0004, 0x0008, 0x000C, 0x0010, 0x0014, 0x0018, 0x001C]
-    addresses += sorted(SHADOW)
+    addresses += sorted(set(SHADOW) | set(CLUSTER_REGISTERS))
     addresses += [MISS_CNT(i) for i in range(LANES)] + [MISM_CNT(i) for i in range(LANES)]
     addresses += [CRC_CNT(i) for i in range(LANES)]
-    addresses += [0x0A00, 0x0A04, 0x0A08, 0x0A0C] + [0x0A10 + 4 * i for i in range(8)]
+    addresses += [SPY_CTRL, SPY_CMD, SPY_STATUS, SPY_PLAY] + [SPY_TAG(i) for i in range(8)]
     reset_slots = len(addresses) * APB_SPACING // 12 + 2
-    sc.__init__(sc.name, SEEDS["registers"], reset_slots + 760)
+    cluster_slots = 2 * (8 * len(CLUSTER_REGISTERS) + 2 * len(CLUSTER_REGISTERS)) * APB_SPACING // 12 + 2
+    sc.__init__(sc.name, SEEDS["registers"], reset_slots + cluster_slots + 800)
     rng = sc.rng
+    # Draw the cluster register data from a generator of its own, so that the rest keeps its values
+    cluster_rng = np.random.default_rng([SEEDS["registers"], 4])
     clock = sc.reads(sc.clock(0), addresses)
     sc.note(0, "reset value of every register")
 
     # Writes with strobes, read back
     samples = [NOISE_THR, PU_CAP, SEED_THR(2), SUM_THR(1), CNT_THR(2, 3), ET_EDGE(0, 0), ET_EDGE(2, 6),
-               MASK(0), MASK(17), MASK(34), COEF(0, 0, 0), COEF(2, 9, 7), 0x0A00, 0x0A0C, ORBIT_LEN]
+               MASK(0), MASK(17), MASK(34), COEF(0, 0, 0), COEF(2, 9, 7), SPY_CTRL, SPY_PLAY, ORBIT_LEN]
     for addr in samples:
         for strb in (0x1, 0x2, 0x4, 0x8, 0x5, 0xA, 0xF, 0x0):
             data = int(rng.integers(0, 1 << 32))
@@ -1104,12 +1192,27 @@ def scenario_registers(sc, crossings):
             clock = sc.read(sc.free(clock), addr)
     clock = sc.write(sc.free(clock), ORBIT_LEN, 3564)
 
+    # Cluster thresholds: strobes, then every bit set and every bit clear
+    for addr in sorted(CLUSTER_REGISTERS):
+        for strb in (0x1, 0x2, 0x4, 0x8, 0x5, 0xA, 0xF, 0x0):
+            clock = sc.write(sc.free(clock), addr, int(cluster_rng.integers(0, 1 << 32)), strb)
+            clock = sc.read(sc.free(clock), addr)
+        for data in (0xFFFFFFFF, 0x00000000):
+            clock = sc.write(sc.free(clock), addr, data)
+            clock = sc.read(sc.free(clock), addr)
+    sc.note(0, "cluster thresholds written with strobes, all ones and all zeros, each read back")
+
     # Read-only registers, unmapped addresses, ORBIT_LEN 0, address bits 1:0
-    for addr in (0x0000, 0x0008, 0x0010, 0x0014, 0x0018, 0x001C, MISS_CNT(0), MISM_CNT(27), CRC_CNT(13), 0x0A08, 0x0A2C):
+    for addr in (0x0000, 0x0008, 0x0010, 0x0014, 0x0018, 0x001C, MISS_CNT(0), MISM_CNT(27), CRC_CNT(13),
+                 MISS_CNT(28), MISM_CNT(55), CRC_CNT(41), SPY_STATUS, SPY_TAG(7)):
         clock = sc.write(sc.free(clock), addr, 0xFFFFFFFF)
         clock = sc.read(sc.free(clock), addr)
-    for addr in (0x0020, 0x003C, 0x0054, 0x0068, 0x00A0, 0x011C, 0x013C, 0x015C, 0x0160, 0x028C, 0x03FC, 0x07C0,
-                 0x07FC, 0x0870, 0x08F0, 0x0970, 0x09FC, 0x0A30, 0x0A40, 0x7FFC, 0x80A8, 0xEC00, 0xF000, 0xFFFC):
+    unmapped = [0x0020, 0x003C, 0x0054, 0x0068, 0x009C, 0x00C4, 0x00FC, 0x011C, 0x013C, 0x015C, 0x0160,
+                0x028C, 0x03FC, 0x07C0, 0x07FC, MISS_CNT(LANES), 0x08FC, MISM_CNT(LANES), 0x09FC,
+                CRC_CNT(LANES), 0x0AFC, 0x0B00, 0x0BFC, SPY_TAG(8), 0x0C40, 0x0FFC, 0x1000, 0x1FFC,
+                SPY_IN(0, SPY_IN_WORDS), SPY_IN(0, 127), SPY_IN(SPY_ROWS - 1, SPY_IN_WORDS), SPY_OUT(SPY_ROWS, 0),
+                0xFFFC]
+    for addr in unmapped:
         clock = sc.write(sc.free(clock), addr, 0x12345678)
         clock = sc.read(sc.free(clock), addr)
     clock = sc.write(sc.free(clock), ORBIT_LEN, 0)
@@ -1123,7 +1226,7 @@ def scenario_registers(sc, crossings):
     lock = sc.events.locate(clock)[0] + 2
     sc.mark(lock)
     sc.number(lock)
-    sc.note(lock, "lock; lanes 3 and 5 fail and phase 5 carries a marker from here")
+    sc.note(lock, "lock; lanes 3 and 5 fail in both layers and phase 5 carries a marker from here")
     for k in range(lock, sc.slots):
         et = pileup(rng, 0.5)
         compact_jet(et, int(rng.integers(0, 40)), int(rng.integers(6, 22)), 200, 50)
@@ -1154,14 +1257,36 @@ def scenario_registers(sc, crossings):
     sc.events.crcbad[burst : burst + 5, 5] = True
     for k in range(burst, burst + 9):
         sc.mark(k, 5)
-    sc.note(burst, "burst: lane 3 off 7 times, lane 5 bad CRC 5 times, 9 misplaced markers")
+    sc.note(burst, "burst: lane 3 off 7 times, lane 5 bad CRC 5 times in both layers, 9 misplaced markers")
     clock = sc.clock(burst + 16)
-    clock = sc.reads(clock, (MISS_CNT(3), CRC_CNT(5), MARKER_ERRORS, MISS_CNT(4), LATENCY, STATUS))
+    clock = sc.reads(clock, (MISS_CNT(3), CRC_CNT(5), MARKER_ERRORS, MISS_CNT(4), LATENCY, STATUS,
+                             MISS_CNT(HAD_LANE0 + 3), CRC_CNT(HAD_LANE0 + 5), MISS_CNT(HAD_LANE0 + 4),
+                             MISM_CNT(HAD_LANE0 + 3), CRC_CNT(LANES - 1)))
     clock = sc.write(sc.free(clock), CTRL, CNT_CLEAR | LAT_CLEAR)
-    clock = sc.reads(sc.free(clock), (MISS_CNT(3), CRC_CNT(5), MARKER_ERRORS, LATENCY, CTRL))
+    clock = sc.reads(sc.free(clock), (MISS_CNT(3), CRC_CNT(5), MARKER_ERRORS, LATENCY, CTRL,
+                                      MISS_CNT(HAD_LANE0 + 3), CRC_CNT(HAD_LANE0 + 5)))
     clock = sc.write(sc.free(clock), CTRL, 0xFFFFFFF0)
     clock = sc.reads(sc.free(clock), (STATUS,))
     clock = sc.reads(sc.free(clock + 100), (LATENCY, MISS_CNT(3)))
+
+    # New cluster thresholds swapped in at a relock, then writes refused in the busy window
+    values = {addr: int(cluster_rng.integers(0, 1 << width)) for addr, (width, _) in CLUSTER_REGISTERS.items()}
+    clock = sc.writes(sc.free(clock), sorted(values.items()))
+    clock = sc.write(sc.free(clock), CTRL, SWAP_REQ)
+    clock = sc.write(sc.free(clock), CTRL, RESYNC)
+    relock = sc.events.locate(sc.clock(sc.events.locate(clock)[0]) + RESYNC_IGNORE)[0] + 2
+    sc.swen(relock - 1, 1)
+    sc.swen(relock + 1, 0)
+    sc.mark(relock)
+    sc.number(relock)
+    sc.note(relock, "relock with the cluster thresholds swapped in; their writes in the busy window are refused")
+    marker = sc.clock(relock)
+    for n, addr in enumerate(sorted(CLUSTER_REGISTERS)):
+        sc.write(marker + 1 + 4 * n, addr, 0xFFFFFFFF ^ values[addr])
+    sc.write(marker + 50 - WRITE_DONE, NOISE_HAD, 0x155)
+    clock = sc.reads(marker + 52, [STATUS] + sorted(CLUSTER_REGISTERS))
+    clock = sc.write(sc.free(clock), ROI_THR, 0x0ABC)
+    clock = sc.reads(sc.free(clock), [ROI_THR, STATUS])
     if sc.events.locate(clock)[0] >= sc.slots - 2:
         raise ValueError("registers: reads do not fit")
 
@@ -1203,7 +1328,7 @@ def scenario_accuracy(sc, crossings):
         kind = rng.random()
         if kind < 0.1:
             # A row whose towers are all at or above the cap
-            et[rng.integers(0, ROWS)] = np.maximum(et[rng.integers(0, ROWS)], 12) + rng.integers(0, 30, LANES)
+            et[rng.integers(0, ROWS)] = np.maximum(et[rng.integers(0, ROWS)], 12) + rng.integers(0, 30, COLUMNS)
         elif kind < 0.15:
             # A large deposit for calibration overflow
             block(et, int(rng.integers(0, 37)), int(rng.integers(6, 19)), 3, 3, int(rng.integers(600, 1024)))
@@ -1218,7 +1343,7 @@ def scenario_review_lone_tower(sc, crossings):
 
 def scenario_review_eta_edge(sc, crossings):
     pairs = [(PU_CAP, 5), (SEED_THR(2), 20), (SEED_THR(0), 20), (SEED_THR(1), 20)]
-    et = np.ones((ROWS, LANES), np.int64)
+    et = np.ones((ROWS, COLUMNS), np.int64)
     et[0, 12] = 200
     _directed(sc, SEEDS["review_eta_edge"], [(pack(et), "tower of 200 at (0,12), 1 count of pileup everywhere")], pairs)
 
@@ -1272,10 +1397,14 @@ def spy_readback(sc, clock, slot, data_row):
     """Tag, header, trailer and one data row of the input, and four output rows of a slot."""
     addrs = [SPY_TAG(slot)]
     for k in (0, data_row, 11):
-        addrs += [SPY_IN(12 * slot + k, word) for word in range(42)]
+        addrs += [SPY_IN(12 * slot + k, word) for word in range(SPY_IN_WORDS)]
     for k in (0, 1, 2 + slot % 6, 11):
-        addrs += [SPY_OUT(12 * slot + k, word) for word in range(8)]
+        addrs += [SPY_OUT(12 * slot + k, word) for word in range(SPY_OUT_WORDS)]
     return sc.reads(clock, addrs)
+
+
+# Transfers of one spy_readback
+READBACK = 1 + 3 * SPY_IN_WORDS + 4 * SPY_OUT_WORDS
 
 
 def scenario_spy_roundtrip(sc, crossings):
@@ -1287,7 +1416,7 @@ def scenario_spy_roundtrip(sc, crossings):
     sc.number(lock, orbit)
     for k in range(lock, sc.slots, orbit):
         sc.mark(k)
-    skews = rng.integers(0, 7, LANES)
+    skews = rng.integers(0, 7, COLUMNS)
     for k in range(lock, sc.slots):
         sc.set_towers(k, random_physics(rng))
         sc.events.skew[k] = skews
@@ -1337,7 +1466,7 @@ def _lane_faults(sc, rng, slots):
     """One lane fault in some of the slots: bad CRC, lane off, slip or trailer marker."""
     for k in slots:
         kind = rng.integers(0, 5)
-        lane = int(rng.integers(0, LANES))
+        lane = int(rng.integers(0, COLUMNS))
         if kind == 0:
             sc.events.crcbad[k, lane] = True
         elif kind == 1:
@@ -1350,15 +1479,15 @@ def _lane_faults(sc, rng, slots):
 
 def scenario_spy_trigger_xnum(sc, crossings):
     lock = 2
-    sc.__init__(sc.name, SEEDS["spy_trigger_xnum"], lock + 40 + 8 * 159 * SPY_SPACING // 12 + 8)
+    sc.__init__(sc.name, SEEDS["spy_trigger_xnum"], lock + 40 + 8 * READBACK * SPY_SPACING // 12 + 8)
     rng = sc.rng
     sc.mark(lock)
     sc.number(lock)
-    skews = rng.integers(0, 7, LANES)
+    skews = rng.integers(0, 7, COLUMNS)
     for k in range(lock, lock + 40):
         sc.set_towers(k, random_physics(rng))
         # Skews only rise, except one drop in a recorded crossing
-        skews = np.maximum(skews, np.where(rng.random(LANES) < 0.05, rng.integers(0, 7, LANES), 0))
+        skews = np.maximum(skews, np.where(rng.random(COLUMNS) < 0.05, rng.integers(0, 7, COLUMNS), 0))
         sc.events.skew[k] = skews
     sc.events.skew[lock + 40 :] = skews
     sc.events.skew[lock + 14 :, 8] = 0
@@ -1378,11 +1507,11 @@ def scenario_spy_trigger_xnum(sc, crossings):
 
 def scenario_spy_trigger_err(sc, crossings):
     lock = 2
-    sc.__init__(sc.name, SEEDS["spy_trigger_err"], lock + 100 + 9 * 159 * SPY_SPACING // 12)
+    sc.__init__(sc.name, SEEDS["spy_trigger_err"], lock + 100 + 9 * READBACK * SPY_SPACING // 12)
     rng = sc.rng
     sc.mark(lock)
     sc.number(lock)
-    sc.events.skew[lock:] = rng.integers(0, 7, LANES)
+    sc.events.skew[lock:] = rng.integers(0, 7, COLUMNS)
     for k in list(range(lock, lock + 40)) + list(range(sc.slots - 60, sc.slots)):
         et = pileup(rng, 0.5)
         gaussian_jet(et, rng, rng.uniform(2, 37), rng.uniform(6, 21), rng.uniform(60, 800), 1.0)
@@ -1412,7 +1541,8 @@ def scenario_spy_trigger_err(sc, crossings):
     addrs = []
     for slot in range(8):
         addrs += [SPY_IN(12 * slot, 2 * 5), SPY_IN(12 * slot, 2 * 5 + 1), SPY_IN(12 * slot + 11, 2 * 5)]
-        addrs += [SPY_OUT(12 * slot, word) for word in range(8)]
+        addrs += [SPY_IN(12 * slot, 2 * (HAD_LANE0 + 5)), SPY_IN(12 * slot + 11, 2 * (HAD_LANE0 + 5))]
+        addrs += [SPY_OUT(12 * slot, word) for word in range(SPY_OUT_WORDS)]
     clock = sc.reads(clock, addrs)
     if sc.events.locate(clock)[0] >= sc.slots - 4:
         raise ValueError("spy_trigger_err: reads do not fit")
@@ -1427,7 +1557,7 @@ def scenario_spy_orbit_wrap(sc, crossings):
     sc.number(lock, orbit)
     for k in range(lock, sc.slots, orbit):
         sc.mark(k)
-    sc.events.skew[lock:] = rng.integers(0, 7, LANES)
+    sc.events.skew[lock:] = rng.integers(0, 7, COLUMNS)
     for k in range(lock, sc.slots):
         sc.set_towers(k, random_physics(rng))
 
@@ -1452,19 +1582,22 @@ def scenario_spy_orbit_wrap(sc, crossings):
 
 
 def scenario_spy_apb(sc, crossings):
-    lock = 90
+    lock = 112
     sc.__init__(sc.name, SEEDS["spy_apb"], lock + 130)
     rng = sc.rng
 
-    # Idle and unlocked: memories, strobes and commands
+    # Idle and unlocked: memories, strobes and commands; the hadronic words draw from a generator of their own
     clock = sc.clock(0)
-    for addr in (SPY_IN(0, 0), SPY_IN(95, 41), SPY_OUT(0, 0), SPY_OUT(95, 7), SPY_IN(40, 17), SPY_OUT(50, 3)):
-        clock = sc.write(sc.free(clock, addr), addr, int(rng.integers(0, 1 << 32)))
+    layer_rng = np.random.default_rng([SEEDS["spy_apb"], 5])
+    for addr, source in ((SPY_IN(0, 0), rng), (SPY_IN(95, 41), rng), (SPY_OUT(0, 0), rng), (SPY_OUT(95, 7), rng),
+                         (SPY_IN(40, 17), rng), (SPY_OUT(50, 3), rng), (SPY_IN(95, 83), layer_rng),
+                         (SPY_OUT(95, 15), layer_rng)):
+        clock = sc.write(sc.free(clock, addr), addr, int(source.integers(0, 1 << 32)))
         clock = sc.read(sc.free(clock, addr), addr)
         for strb in (0x5, 0xA, 0x1, 0x0, 0x8):
-            clock = sc.write(sc.free(clock, addr), addr, int(rng.integers(0, 1 << 32)), strb)
+            clock = sc.write(sc.free(clock, addr), addr, int(source.integers(0, 1 << 32)), strb)
             clock = sc.read(sc.free(clock, addr), addr)
-    clock = sc.reads(sc.free(clock), [SPY_IN(12, 42), SPY_IN(12, 63)])
+    clock = sc.reads(sc.free(clock), [SPY_IN(12, SPY_IN_WORDS), SPY_IN(12, 127)])
     for bits in (STOP, PLAY | ARM, ARM | STOP, 0):
         clock = sc.write(sc.free(clock), SPY_CMD, bits)
     clock = sc.write(sc.free(clock), SPY_CMD, STOP, 0x0)
@@ -1474,7 +1607,7 @@ def scenario_spy_apb(sc, crossings):
 
     sc.mark(lock)
     sc.number(lock)
-    sc.events.skew[lock:] = rng.integers(0, 7, LANES)
+    sc.events.skew[lock:] = rng.integers(0, 7, COLUMNS)
     for k in range(lock, sc.slots):
         sc.set_towers(k, random_physics(rng))
 
@@ -1542,7 +1675,7 @@ def scenario_spy_play_stop(sc, crossings):
     sc.write(sc.clock(0), ORBIT_LEN, orbit)
     sc.number(lock, orbit)
     sc.mark(lock)
-    sc.events.skew[lock:] = rng.integers(0, 7, LANES)
+    sc.events.skew[lock:] = rng.integers(0, 7, COLUMNS)
     for k in range(lock, sc.slots):
         sc.set_towers(k, random_physics(rng))
 
@@ -1575,7 +1708,8 @@ def scenario_spy_undefined(sc, crossings):
     sc.__init__(sc.name, SEEDS["spy_undefined"], 40)
     sc.mark(2)
     sc.number(2)
-    clock = sc.reads(sc.clock(0), [SPY_IN(0, 0), SPY_IN(95, 41), SPY_OUT(0, 0), SPY_OUT(95, 7)])
+    clock = sc.reads(sc.clock(0), [SPY_IN(0, 0), SPY_IN(95, 41), SPY_IN(95, 83), SPY_OUT(0, 0), SPY_OUT(95, 7),
+                                   SPY_OUT(95, 15)])
     clock = sc.write(sc.free(clock, SPY_IN(7, 3)), SPY_IN(7, 3), 0x0000BEEF, 0x3)
     clock = sc.read(sc.free(clock, SPY_IN(7, 3)), SPY_IN(7, 3))
     clock = sc.write(sc.free(clock, SPY_OUT(9, 2)), SPY_OUT(9, 2), 0x12000000, 0x8)
@@ -1589,7 +1723,7 @@ def scenario_counters(sc, crossings):
     sc.__init__(sc.name, SEEDS["counters"], lock + count + 100)
     sc.mark(lock)
     sc.number(lock)
-    lanes = np.arange(LANES)
+    lanes = np.arange(COLUMNS)
     for k in range(lock, lock + count):
         # Each lane a fault every crossing, its kind rotating
         kind = (lanes + k) % 3
@@ -1598,6 +1732,7 @@ def scenario_counters(sc, crossings):
         sc.events.crcbad[k, kind == 2] = True
     sc.note(lock, "every lane faults in every crossing: missing header, mismatch, bad CRC in turn")
     sc.read(sc.clock(lock + 200, 3), MISS_CNT(4))
+    sc.read(sc.clock(lock + 201, 3), MISS_CNT(HAD_LANE0 + 4))
 
     # Quiet gap: lanes clean, CNT_CLEAR, then a short burst counted exactly
     quiet = lock + count
@@ -1606,20 +1741,21 @@ def scenario_counters(sc, crossings):
     slot = sc.events.locate(clock)[0] + 2
     sc.write(sc.clock(slot), CTRL, CNT_CLEAR)
     sc.note(slot, "CNT_CLEAR with no event in flight")
-    clock = sc.reads(sc.clock(slot + 1), [MISS_CNT(0), MISM_CNT(13), CRC_CNT(27)])
+    clock = sc.reads(sc.clock(slot + 1), [MISS_CNT(0), MISM_CNT(13), CRC_CNT(27), MISS_CNT(55)])
     burst = sc.events.locate(clock)[0] + 2
     for k in range(burst, burst + 4):
         sc.events.off[k, 0] = True
         sc.events.crcbad[k, 27] = True
     sc.events.hdrx[burst + 1, 13] = 99
-    clock = sc.reads(sc.clock(burst + 9), [MISS_CNT(0), MISM_CNT(13), CRC_CNT(27)])
+    clock = sc.reads(sc.clock(burst + 9), [MISS_CNT(0), MISM_CNT(13), CRC_CNT(27), MISS_CNT(HAD_LANE0),
+                                           MISM_CNT(HAD_LANE0 + 13), CRC_CNT(LANES - 1)])
 
     # CNT_CLEAR inside the counting window of a lane 0 missing header: the count is 0 or 1
     meet = sc.events.locate(clock)[0] + 2
     sc.events.off[meet, 0] = True
     sc.write(sc.clock(meet + 1, 8), CTRL, CNT_CLEAR)
     sc.note(meet, "lane 0 missing header, CNT_CLEAR inside its counting window")
-    clock = sc.reads(sc.clock(meet + 8), [MISS_CNT(0), CRC_CNT(27)])
+    clock = sc.reads(sc.clock(meet + 8), [MISS_CNT(0), CRC_CNT(27), MISS_CNT(HAD_LANE0)])
     if sc.events.locate(clock)[0] >= sc.slots - 2:
         raise ValueError("counters: reads do not fit")
 
@@ -1641,25 +1777,26 @@ def scenario_counters_saturate(sc, crossings):
     lock = 2
     burst = 24
     trial_slots = 12
-    first_trial = lock + 132
+    second_burst = lock + 92
+    first_trial = lock + 180
     sc.__init__(sc.name, SEEDS["counters_saturate"], first_trial + 36 * trial_slots + 4)
     sc.mark(lock)
     sc.number(lock)
-    lanes = np.arange(LANES)
+    columns = np.arange(COLUMNS)
     counter_read = (MISS_CNT, MISM_CNT, CRC_CNT)
     every = [counter_read[kind](lane) for kind in range(3) for lane in range(LANES)]
 
-    # Preset every counter 1 to 12 counts short of 65535, so that they saturate at different crossings
+    # Preset every counter of the 56 lanes 1 to 12 counts short of 65535, so that they saturate at different crossings
     preset = lock + 2
-    preset_counters(sc, preset, {(kind, lane): 0xFFFF - 1 - (3 * lane + kind) % 12
+    preset_counters(sc, preset, {(kind, lane): 0xFFFF - 1 - (3 * lane + kind + 5 * (lane >= HAD_LANE0)) % 12
                                  for kind in range(3) for lane in range(LANES)})
     sc.note(preset, "every lane counter preset 1 to 12 counts below 65535")
-    sc.reads(sc.clock(preset, 6), [MISS_CNT(0), MISM_CNT(13), CRC_CNT(27)])
+    sc.reads(sc.clock(preset, 6), [MISS_CNT(0), MISM_CNT(13), CRC_CNT(27), MISS_CNT(HAD_LANE0), CRC_CNT(LANES - 1)])
 
-    # Two bursts of faults, each lane's kind rotating, so each counter counts 8 in each burst
-    for first, end in ((lock + 4, lock + 66), (lock + 66, first_trial)):
+    # Two bursts of faults on both lanes of each column, the kind rotating, so each counter counts 8 in each burst
+    for first, end in ((lock + 4, second_burst), (second_burst, first_trial)):
         for k in range(first, first + burst):
-            lane_faults(sc, k, (lanes + k) % 3)
+            lane_faults(sc, k, (columns + k) % 3)
         sc.note(first, f"every lane faults in each of {burst} crossings, its kind rotating")
         clock = sc.reads(sc.clock(first + burst + 5), every)
         if sc.events.locate(clock)[0] >= end - 1:
@@ -1672,10 +1809,10 @@ def scenario_counters_saturate(sc, crossings):
     for trial in range(36):
         kind, phase = divmod(trial, 12)
         slot = first_trial + trial * trial_slots
-        lane = (7 * phase + 3 * kind) % LANES
+        lane = (7 * phase + 3 * kind + 19 * (trial % 2)) % LANES
         preset_counters(sc, slot, {(kind, each): 0xFFFE for each in range(LANES)})
         for k in range(slot + 1, slot + 8):
-            lane_faults(sc, k, np.full(LANES, kind))
+            lane_faults(sc, k, np.full(COLUMNS, kind))
         sc.note(slot, f"kind {kind} counters preset to 65534 and counting, CNT_CLEAR completing in phase {phase}")
         sc.read(sc.clock(slot + 5, 2), counter_read[kind](lane))
         done = sc.clock(slot + 6, phase)
@@ -1695,18 +1832,18 @@ def scenario_counters_saturate_long(sc, crossings):
         sc.events.slots[k].xnum = (sc.events.slots[k].xnum + 1) % 3564
     sc.note(lock, "every lane a crossing mismatch in every crossing")
     for k in (lock + 30000, lock + count - 100):
-        sc.reads(sc.clock(k), [MISM_CNT(0), MISM_CNT(27), MISS_CNT(0)])
+        sc.reads(sc.clock(k), [MISM_CNT(0), MISM_CNT(27), MISS_CNT(0), MISM_CNT(LANES - 1)])
     end = lock + count
     sc.reads(sc.clock(end + 6), [MISM_CNT(0), MISM_CNT(13), MISM_CNT(27), CRC_CNT(13)])
     sc.write(sc.clock(end + 10), CTRL, CNT_CLEAR)
-    sc.reads(sc.clock(end + 11), [MISM_CNT(0), MISM_CNT(27)])
+    sc.reads(sc.clock(end + 11), [MISM_CNT(0), MISM_CNT(27), MISM_CNT(LANES - 1)])
 
 
 def mask_words(cells):
     """MASK register values that mask the listed (row, column) towers."""
     words = [0] * 35
     for row, col in cells:
-        bit = LANES * row + col
+        bit = COLUMNS * row + col
         words[bit // 32] |= 1 << (bit % 32)
     return words
 
@@ -2053,18 +2190,18 @@ def scenario_maxima_edges(sc, crossings):
     cases.append((pack(et), "plateaus 3x3 of 100, 2x2 of 300 and 1x3 of 200, one candidate each"))
 
     # Jets on the eta edges and the core columns over one count of pileup
-    et = np.ones((ROWS, LANES), np.int64)
+    et = np.ones((ROWS, COLUMNS), np.int64)
     towers_at({(0, 12): 200, (39, 19): 200, (0, 21): 150, (39, 6): 150, (20, 6): 150, (10, 21): 150}, et)
     cases.append((pack(et), "towers on rows 0 and 39 and columns 6 and 21 over 1 count, seed 20"))
 
     # Pileup above the window sum
-    et = np.full((ROWS, LANES), 35, np.int64)
+    et = np.full((ROWS, COLUMNS), 35, np.int64)
     et[12:30, 10:19] = 0
     towers_at({(20, 14): 20, (16, 12): 25, (25, 16): 22}, et)
     cases.append((pack(et), "seeds of 20 to 25 in a gap 9 columns wide, towers of 35 below the cap of 40 around"))
 
     # Seed-gated neighbours one row group inward from the clipped edge rows
-    et = np.ones((ROWS, LANES), np.int64)
+    et = np.ones((ROWS, COLUMNS), np.int64)
     towers_at({(2, 12): 200, (37, 19): 200, (3, 7): 150, (36, 16): 150}, et)
     cases.append((pack(et), "towers on rows 2, 3, 36 and 37 over 1 count, seed 20"))
 
@@ -2072,7 +2209,7 @@ def scenario_maxima_edges(sc, crossings):
     # Sixteen towers of 10 below the cap of 40 in every row make each row
     # density exactly 10, and the peak of 20 beside a tower of 0 keeps the
     # row total, so every window around the peak sums to its pileup.
-    et = np.full((ROWS, LANES), 40, np.int64)
+    et = np.full((ROWS, COLUMNS), 40, np.int64)
     et[:, 6:22] = 10
     towers_at({(20, 13): 20, (20, 14): 0}, et)
     cases.append((pack(et), "a seed of 20 beside a tower of 0 in a band of 10, pileup equal to the window sum"))
@@ -2351,9 +2488,9 @@ def lone_in_every_column(words, seed=10):
     seed impose nothing.
     """
     seeded = (words & 0x3FF) >= seed
-    padded = np.zeros((ROWS + 4, LANES + 4), np.int64)
-    padded[2 : ROWS + 2, 2 : LANES + 2] = seeded
-    around = sum(padded[2 + dr : ROWS + 2 + dr, 2 + dx : LANES + 2 + dx]
+    padded = np.zeros((ROWS + 4, COLUMNS + 4), np.int64)
+    padded[2 : ROWS + 2, 2 : COLUMNS + 2] = seeded
+    around = sum(padded[2 + dr : ROWS + 2 + dr, 2 + dx : COLUMNS + 2 + dx]
                  for dr in range(-2, 3) for dx in range(-2, 3))
     lone = seeded & (around == 1)
     return bool(lone[:, 6:22].any(axis=0).all())
@@ -2391,7 +2528,7 @@ def scenario_mht_random(sc, crossings):
             sc.set_towers(k, mixed[order[(n // 3) % len(mixed)]])
         else:
             sc.set_towers(k, random_physics(rng, busy=n % 3 == 2))
-    skews = rng.integers(0, 7, LANES)
+    skews = rng.integers(0, 7, COLUMNS)
     sc.events.skew[lock:] = skews
 
     # Probe the field width and strobes, then swap a second set in at the next marker
@@ -2649,7 +2786,7 @@ def height_plan(rng, orbits):
 
 def elongated_jet(et, rng, row, col, energy, sigma_row, sigma_col):
     rows = np.arange(ROWS)[:, None]
-    cols = np.arange(LANES)[None, :]
+    cols = np.arange(COLUMNS)[None, :]
     shape = np.exp(-((rows - row) ** 2) / (2 * sigma_row ** 2) - ((cols - col) ** 2) / (2 * sigma_col ** 2))
     et += np.rint(energy * shape / shape.sum()).astype(np.int64)
 
@@ -2663,7 +2800,7 @@ def tall_physics(rng, kind):
                         int(rng.integers(0, 60)))
         return pack(et, rng, bad_rate=0.001)
     words = random_physics(rng, busy=kind == "dense")
-    et = np.zeros((ROWS, LANES), np.int64)
+    et = np.zeros((ROWS, COLUMNS), np.int64)
     for _ in range(rng.integers(1, 4 if kind == "physics" else 9)):
         elongated_jet(et, rng, rng.uniform(0, 39), rng.uniform(5, 22), rng.uniform(50, 1200), rng.uniform(1.5, 3.5),
                       rng.uniform(0.5, 1.2))
@@ -2672,9 +2809,9 @@ def tall_physics(rng, kind):
 
 def tall_sums(values, h, height):
     """Sums over every window of half width h and half height height, clipped at the edges."""
-    padded = np.zeros((ROWS + 2 * height, LANES + 2 * h), np.int64)
-    padded[height : height + ROWS, h : h + LANES] = values
-    area = np.zeros((ROWS + 2 * height + 1, LANES + 2 * h + 1), np.int64)
+    padded = np.zeros((ROWS + 2 * height, COLUMNS + 2 * h), np.int64)
+    padded[height : height + ROWS, h : h + COLUMNS] = values
+    area = np.zeros((ROWS + 2 * height + 1, COLUMNS + 2 * h + 1), np.int64)
     area[1:, 1:] = padded.cumsum(axis=0).cumsum(axis=1)
     rows, cols = 2 * height + 1, 2 * h + 1
     return area[rows:, cols:] - area[:-rows, cols:] - area[rows:, :-cols] + area[:-rows, :-cols]
@@ -2759,7 +2896,7 @@ def edge_cases(heights):
 
     # Design review finding 19: neighbours of ET 2 fail the seed of 20 and impose nothing
     if heights[0] == 6:
-        et = np.full((ROWS, LANES), 2, np.int64)
+        et = np.full((ROWS, COLUMNS), 2, np.int64)
         et[2, 10] = 100
         crossings.append((et, "finding 19: tower of 100 at (2,10) over towers of 2, size 0 at H 6",
                           [("reported", 0, 6, 2, 10, 3)]))
@@ -2971,7 +3108,7 @@ def scenario_full_occupancy_tall(sc, crossings):
     configure_at_lock(sc, pairs, lock)
     sc.mark(lock)
     sc.number(lock)
-    sc.events.skew[:] = rng.integers(0, 7, LANES)
+    sc.events.skew[:] = rng.integers(0, 7, COLUMNS)
     for k in range(lock, lock + count):
         if k % 2000 == 0:
             print(f"gen_scenario: crossing {k - lock}", flush=True)
@@ -3008,7 +3145,7 @@ def scenario_accuracy_tall(sc, crossings):
         kind = rng.random()
         if kind < 0.1:
             # A row whose towers are all at or above the cap
-            et[rng.integers(0, ROWS)] = np.maximum(et[rng.integers(0, ROWS)], 12) + rng.integers(0, 30, LANES)
+            et[rng.integers(0, ROWS)] = np.maximum(et[rng.integers(0, ROWS)], 12) + rng.integers(0, 30, COLUMNS)
         elif kind < 0.15:
             # A large deposit for calibration overflow
             block(et, int(rng.integers(0, 29)), int(rng.integers(6, 19)), 11, 3, int(rng.integers(300, 1024)))
@@ -3352,12 +3489,54 @@ def _purposes():
 PURPOSE = _purposes()
 
 
+# Scenarios whose frames may differ between the split and the unsplit file, with the reason
+UNSPLIT_DIFFERENCES = {
+    "spy_apb": "a byte of an EM tower is edited in the input spy and replayed, and the edit meets a different "
+               "EM part in each file",
+}
+
+
+def compare_unsplit(scenario, log=print):
+    """Run the model on the split file and on one with every tower whole in the EM layer; compare the frames.
+
+    The lane options are the same in both, so every frame of the jet path
+    must be the same, beat 0 and the CRC included. Returns the problems.
+    """
+    if scenario.layered:
+        return [f"{scenario.name} sets both layers itself, so it has no unsplit form"]
+    plan = scenario.events
+    whole = plan.whole.copy()
+    split = two_layers(plan, np.random.default_rng([scenario.seed, LANES]))
+    plan.whole[:] = True
+    unsplit = two_layers(plan, np.random.default_rng([scenario.seed, LANES]))
+    plan.whole[:] = whole
+    models = []
+    for events, name in ((split, "split"), (unsplit, "unsplit")):
+        log(f"gen_scenario: running the model on the {name} towers")
+        models.append(sfj_model.Model(events, log=lambda text: None).run())
+    problems = []
+    starts = [[crossing.start for crossing in model.live] for model in models]
+    if starts[0] != starts[1]:
+        return [f"the split file issues {len(starts[0])} crossings, the unsplit one {len(starts[1])}"]
+    differ = [index for index in range(len(starts[0])) if not np.array_equal(models[0].out[index], models[1].out[index])]
+    for index in differ[:10]:
+        crossing = models[0].live[index]
+        beats = [beat for beat in range(12) if not np.array_equal(models[0].out[index, beat], models[1].out[index, beat])]
+        problems.append(f"crossing {crossing.xnum} issued in clock {crossing.start}: beats {beats} differ")
+    if len(differ) > 10:
+        problems.append(f"{len(differ) - 10} more crossings differ")
+    log(f"gen_scenario: {len(starts[0]) - len(differ)} of {len(starts[0])} jet frames equal on split and unsplit towers")
+    return problems
+
+
 def main():
     parser = argparse.ArgumentParser(description="sandflat-jf scenario generator")
     parser.add_argument("--scenario", required=True, choices=sorted(SCENARIOS))
     parser.add_argument("--seed", type=int, help="random seed (default: the scenario's own)")
     parser.add_argument("--out", required=True)
     parser.add_argument("--crossings", type=int, help="crossing count where the scenario takes one")
+    parser.add_argument("--compare-unsplit", action="store_true",
+                        help="also check in the model that the split towers give the frames of unsplit ones")
     args = parser.parse_args()
 
     if args.seed is not None:
@@ -3368,6 +3547,18 @@ def main():
     SCENARIOS[args.scenario](scenario, args.crossings)
     scenario.events.comments.append("checks: " + PURPOSE[args.scenario])
     scenario.write_file(args.out)
+
+    # Compare the jet frames of split and unsplit towers
+    if args.compare_unsplit:
+        problems = compare_unsplit(scenario)
+        for text in problems:
+            print(f"gen_scenario: {'note' if args.scenario in UNSPLIT_DIFFERENCES else 'ERROR'}: "
+                  f"{args.scenario}: {text}", flush=True)
+        if problems and args.scenario in UNSPLIT_DIFFERENCES:
+            print(f"gen_scenario: expected for {args.scenario}, because {UNSPLIT_DIFFERENCES[args.scenario]}",
+                  flush=True)
+        elif problems:
+            return 1
 
     # Confirm the scenario's corner cases in the model
     if args.scenario in CORNER_CASES and not corner_cases.confirm(args.out, CORNER_CASES[args.scenario]):
