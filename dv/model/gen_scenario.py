@@ -390,7 +390,7 @@ class Scenario:
             low, high = phase, 6
         else:
             slot, low, high = slot + 1, 0, phase - 6
-        skews = self.rng.integers(low, high + 1, COLUMNS)
+        skews = self.rng.integers(low, high + 1, self.events.skew.shape[1])
         for n, k in enumerate(range(slot, last_slot)):
             self.events.slots[k].xnum = n % orbit_len
             self.events.skew[k] = skews
@@ -3488,12 +3488,10 @@ def _purposes():
 
 PURPOSE = _purposes()
 
-
-# Scenarios whose frames may differ between the split and the unsplit file, with the reason
-UNSPLIT_DIFFERENCES = {
-    "spy_apb": "a byte of an EM tower is edited in the input spy and replayed, and the edit meets a different "
-               "EM part in each file",
-}
+# Cluster scenarios, which add themselves to the tables above
+# gen_cluster imports this module, so name it first in case it runs as the main script.
+sys.modules.setdefault("gen_scenario", sys.modules[__name__])
+import gen_cluster  # noqa: E402
 
 
 def compare_unsplit(scenario, log=print):
@@ -3552,13 +3550,14 @@ def main():
     if args.compare_unsplit:
         problems = compare_unsplit(scenario)
         for text in problems:
-            print(f"gen_scenario: {'note' if args.scenario in UNSPLIT_DIFFERENCES else 'ERROR'}: "
-                  f"{args.scenario}: {text}", flush=True)
-        if problems and args.scenario in UNSPLIT_DIFFERENCES:
-            print(f"gen_scenario: expected for {args.scenario}, because {UNSPLIT_DIFFERENCES[args.scenario]}",
-                  flush=True)
-        elif problems:
+            print(f"gen_scenario: ERROR: {args.scenario}: {text}", flush=True)
+        if problems:
             return 1
+
+    # Confirm the cluster cases in the model's cluster frames and in the reference
+    if args.scenario in gen_cluster.SCENARIOS and not gen_cluster.confirm(args.scenario, scenario, args.out):
+        print(f"gen_scenario: ERROR: {args.scenario} misses a cluster case", flush=True)
+        return 1
 
     # Confirm the scenario's corner cases in the model
     if args.scenario in CORNER_CASES and not corner_cases.confirm(args.out, CORNER_CASES[args.scenario]):
