@@ -15,6 +15,8 @@ import numpy as np
 
 ROWS = 40
 LANES = 28
+HAD_LANE0 = 28
+HAD_FLAG_BIT = 32
 GLOBAL_COLS = 44
 SIZES = 3
 HALF = (2, 3, 4)
@@ -27,7 +29,7 @@ JET_ET_MAX = 0x3FFF
 INSTANCE_NAMES = ("A", "B")
 INSTANCE_FIRST = (0, 16)
 GLOBAL_CORE = range(CORE_FIRST, CORE_FIRST + 32)
-CLEAN_SCENARIOS = ("chip_clean", "chip_swap", "chip_mht", "chip_tall")
+CLEAN_SCENARIOS = ("chip_clean", "chip_swap", "chip_mht", "chip_tall", "chip_clusters")
 CORE_COLS = 16
 MHT_BITS = 33
 ERROR_SCENARIOS = ("chip_halo_missing", "chip_halo_badcrc")
@@ -122,6 +124,120 @@ def reference(plane, config, columns=GLOBAL_CORE):
     return jets
 
 
+# Cluster reference on a plane of any width
+# The thresholds are keyed by their register offsets.
+
+NOISE_EM, NOISE_HAD, ROI_THR, EG_THR, EG_HAD_VETO = 0x00A0, 0x00A4, 0x00A8, 0x00AC, 0x00B0
+EG_EM_ISO, EG_HAD_ISO, TAU_THR, TAU_EM_ISO = 0x00B4, 0x00B8, 0x00BC, 0x00C0
+CLUSTER_THRESHOLDS = (NOISE_EM, NOISE_HAD, ROI_THR, EG_THR, EG_HAD_VETO, EG_EM_ISO, EG_HAD_ISO, TAU_THR, TAU_EM_ISO)
+CLUSTER_RESET = (0, 0, 10, 10, 0xFFF, 0, 0, 10, 0)
+EG, TAU = 0, 1
+LIST_NAMES = ("e/gamma", "tau")
+SATURATED = 0x3FF
+
+
+def layer_et(words, noise, mask):
+    """Conditioned ET, saturated and bad flags of one layer's tower words."""
+    words = np.asarray(words, np.int64)
+    raw = words & 0x3FF
+    saturated = (raw == SATURATED) & ~mask
+    bad = ((words >> 10) & 1).astype(bool) & ~mask
+    et = np.where(mask | (raw < noise), 0, raw)
+    return et, saturated, bad
+
+
+def shifted(values, rows_above=1, rows_below=2, cols_left=1, cols_right=2):
+    """A function giving values[r + dr, x + dx] for every anchor (r, x), zero outside the plane."""
+    rows, cols = values.shape
+    padded = np.zeros((rows + rows_above + rows_below, cols + cols_left + cols_right), values.dtype)
+    padded[rows_above : rows_above + rows, cols_left : cols_left + cols] = values
+
+    def at(dr, dx):
+        return padded[rows_above + dr : rows_above + dr + rows, cols_left + dx : cols_left + dx + cols]
+    return at
+
+
+def quantities(em, had):
+    """E2, H2, R, Ei, Hi, Ec and Tc of every anchor (r, x) of a plane, towers outside it zero."""
+    e, h = shifted(em), shifted(had)
+    core = [(0, 0), (0, 1), (1, 0), (1, 1)]
+    window = [(dr, dx) for dr in range(-1, 3) for dx in range(-1, 3)]
+    e2 = sum(e(dr, dx) for dr, dx in core)
+    h2 = sum(h(dr, dx) for dr, dx in core)
+    ei = sum(e(dr, dx) for dr, dx in window) - e2
+    hi = sum(h(dr, dx) for dr, dx in window) - h2
+    ec = np.maximum.reduce([e(0, 0) + e(0, 1), e(1, 0) + e(1, 1), e(0, 0) + e(1, 0), e(0, 1) + e(1, 1)])
+    return {"E2": e2, "H2": h2, "R": e2 + h2, "Ei": ei, "Hi": hi, "Ec": ec, "Tc": ec + h2}
+
+
+def any_in(flags, places):
+    at = shifted(flags.astype(np.int64))
+    return sum(at(dr, dx) for dr, dx in places) > 0
+
+
+def rois(values, threshold, columns):
+    """RoI mask at the anchors of the given columns by the asymmetric rule on R over the 8 neighbours.
+
+    Anchors exist at every column but the last of the plane; a neighbour
+    outside the rows or the anchors imposes nothing.
+    """
+    rows, cols = values.shape
+    exists = np.zeros((rows, cols), bool)
+    exists[:, : cols - 1] = True
+    near = shifted(values, 1, 1, 1, 1)
+    present = shifted(exists, 1, 1, 1, 1)
+    found = values >= threshold
+    for dr in (-1, 0, 1):
+        for dx in (-1, 0, 1):
+            if dr == 0 and dx == 0:
+                continue
+            if dr < 0 or (dr == 0 and dx < 0):
+                beats = values > near(dr, dx)
+            else:
+                beats = values >= near(dr, dx)
+            found &= beats | ~present(dr, dx)
+    chosen = np.zeros((rows, cols), bool)
+    chosen[:, list(columns)] = True
+    return found & chosen & exists
+
+
+def cluster_reference(em_words, had_words, thresholds, errors, mask=None, columns=range(CORE_FIRST, CORE_LAST + 1)):
+    """Candidates of one crossing: {(list, row, column): (ET, isolated, saturated, suspect)} and the quantities.
+
+    errors[layer][c] is true when the lane of that layer and column was
+    zeroed or failed its CRC. Anchors of columns outside the given ones are
+    neighbours only.
+    """
+    em_words = np.asarray(em_words, np.int64)
+    mask = np.zeros(em_words.shape, bool) if mask is None else mask
+    t = thresholds
+    em, em_sat, em_bad = layer_et(em_words, t[NOISE_EM], mask)
+    had, had_sat, had_bad = layer_et(had_words, t[NOISE_HAD], mask)
+    q = quantities(em, had)
+    core = [(0, 0), (0, 1), (1, 0), (1, 1)]
+    window = [(dr, dx) for dr in range(-1, 3) for dx in range(-1, 3)]
+    eg_sat = any_in(em_sat, core)
+    tau_sat = any_in(em_sat | had_sat, core)
+    bad = any_in(em_bad | had_bad, window)
+    lane_error = np.asarray(errors[0], bool) | np.asarray(errors[1], bool)
+    # Decide the halo anchors beside the columns too, for the cases that look at them
+    decided = range(max(min(columns) - 1, 0), min(max(columns) + 2, em_words.shape[1] - 1))
+    found = rois(q["R"], t[ROI_THR], decided)
+    listed = np.zeros(found.shape, bool)
+    listed[:, list(columns)] = True
+    result = {}
+    for r, x in zip(*np.nonzero(found & listed)):
+        r, x = int(r), int(x)
+        suspect = bool(bad[r, x]) or bool(lane_error[max(x - 1, 0) : x + 3].any())
+        if q["Ec"][r, x] >= t[EG_THR] and q["H2"][r, x] <= t[EG_HAD_VETO]:
+            isolated = q["Ei"][r, x] <= t[EG_EM_ISO] and q["Hi"][r, x] <= t[EG_HAD_ISO]
+            result[EG, r, x] = (int(q["Ec"][r, x]), bool(isolated), bool(eg_sat[r, x]), suspect)
+        if q["Tc"][r, x] >= t[TAU_THR]:
+            isolated = q["Ei"][r, x] <= t[TAU_EM_ISO]
+            result[TAU, r, x] = (int(q["Tc"][r, x]), bool(isolated), bool(tau_sat[r, x]), suspect)
+    return result, q, found
+
+
 def signed_codes(codes):
     codes = np.asarray(codes, np.int64) & 0xFFF
     return np.where(codes & 0x800, codes - 0x1000, codes)
@@ -168,21 +284,35 @@ def per_instance_counts(jets):
 
 # Received frames
 
-def read_frames(path):
+def read_frames(path, kind="F"):
+    """Whole frames of one kind (F jet frames, G cluster frames) by the clock of beat 0."""
     frames = {}
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             fields = line.split("#", 1)[0].split()
-            if not fields or fields[0] != "F":
+            if not fields or fields[0] != kind:
                 continue
             if len(fields) != 14:
-                raise ValueError(f"{path}:{number}: an F record needs a clock and 12 beats")
+                raise ValueError(f"{path}:{number}: an {kind} record needs a clock and 12 beats")
             frames[int(fields[1])] = [int(beat, 16) for beat in fields[2:]]
     return frames
 
 
 def lane_word(beat, lane):
     return (beat >> (64 * lane)) & ((1 << 64) - 1)
+
+
+def listed_clusters(beats):
+    """Counts and the valid entries of both lists as (list, entry, row, column, ET, isolated, saturated, suspect)."""
+    counts = [(lane_word(beats[1], 0) >> (8 * k)) & 0xFF for k in range(4)]
+    found = []
+    for which in (EG, TAU):
+        for entry in range(LIST_LENGTH):
+            word = (lane_word(beats[2 + 2 * which + entry // 8], (entry % 8) // 2) >> (32 * (entry % 2))) & 0xFFFFFFFF
+            if word >> 27 & 1:
+                found.append((which, entry, (word >> 13) & 0x3F, (word >> 19) & 0x1F, word & 0x1FFF,
+                              bool(word >> 24 & 1), bool(word >> 25 & 1), bool(word >> 26 & 1)))
+    return counts, found
 
 
 def listed_jets(beats):
@@ -209,6 +339,9 @@ class Checker:
         self.suspect_needed = 0
         self.compared_ht = 0
         self.fraction_sums = 0
+        self.compared_clusters = 0
+        self.cluster_positions = 0
+        self.cluster_suspect_needed = 0
 
     def fail(self, text):
         self.failures += 1
@@ -225,33 +358,34 @@ class Checker:
                 "mht_cos": d["mht_cos"][slot], "mht_sin": d["mht_sin"][slot],
                 "height": d["height"][slot] if "height" in d else HALF}
 
-    def reach_errors(self, instance, slot, x_global, h, kinds):
-        """Error columns of the instance within the reach of a jet at x_global."""
+    def reach_errors(self, instance, slot, x_global, low, high, kinds):
+        """Error columns of the instance, either layer, from x_global + low to x_global + high."""
         first = INSTANCE_FIRST[instance]
         columns = []
-        for x in range(x_global - h - 2, x_global + h + 3):
+        for x in range(x_global + low, x_global + high + 1):
             lane = x - first
-            if 0 <= lane < LANES and any(self.data[kind][instance, slot, lane] for kind in kinds):
+            if 0 <= lane < LANES and any(self.data[kind][instance, slot, lane + layer * HAD_LANE0]
+                                         for kind in kinds for layer in (0, 1)):
                 columns.append(x)
         return columns
 
     def check_flags(self, instance, slot, beats):
-        """Lane error flags of beat 0 against the injected faults."""
+        """Lane error flags of beat 0 against the injected faults, EM lane i in bit i, hadronic in bit 32+i."""
         d = self.data
         missing = d["missing"][instance, slot]
         mismatch = d["mismatch"][instance, slot]
         badcrc = d["badcrc"][instance, slot]
         expected = [0, 0, 0]
-        for lane in range(LANES):
-            expected[0] |= int(missing[lane]) << lane
-            expected[1] |= int(mismatch[lane]) << lane
-            expected[2] |= int(badcrc[lane] and not (missing[lane] or mismatch[lane])) << lane
-        seen = [lane_word(beats[0], 1) & 0xFFFFFFF, lane_word(beats[0], 2) & 0xFFFFFFF,
-                lane_word(beats[0], 3) & 0xFFFFFFF]
+        for lane in range(2 * LANES):
+            place = lane % LANES + HAD_FLAG_BIT * (lane // LANES)
+            expected[0] |= int(missing[lane]) << place
+            expected[1] |= int(mismatch[lane]) << place
+            expected[2] |= int(badcrc[lane] and not (missing[lane] or mismatch[lane])) << place
+        seen = [lane_word(beats[0], 1), lane_word(beats[0], 2), lane_word(beats[0], 3)]
         if seen != expected:
             self.fail(f"slot {slot}, instance {INSTANCE_NAMES[instance]}: lane flags missing/mismatch/CRC "
-                      f"{seen[0]:07x}/{seen[1]:07x}/{seen[2]:07x}, injected {expected[0]:07x}/{expected[1]:07x}/"
-                      f"{expected[2]:07x}")
+                      f"{seen[0]:016x}/{seen[1]:016x}/{seen[2]:016x}, injected {expected[0]:016x}/"
+                      f"{expected[1]:016x}/{expected[2]:016x}")
 
     def check_ht(self, slot, where, ref, frames_by_instance):
         config = self.config(slot)
@@ -308,7 +442,7 @@ class Checker:
                     self.fail(f"{text} lies in the core of {INSTANCE_NAMES[owner]}")
 
                 # Suspect rule of the instance that reported it
-                errors = self.reach_errors(instance, slot, x, h, ("missing", "mismatch", "badcrc"))
+                errors = self.reach_errors(instance, slot, x, -h - 2, h + 2, ("missing", "mismatch", "badcrc"))
                 window_bad = bool(bad[max(row - height, 0) : row + height + 1, x - h : x + h + 1].any())
                 rule = window_bad or bool(errors)
                 if suspect != rule:
@@ -343,7 +477,7 @@ class Checker:
         for position in sorted(set(ref) - set(reported)):
             s, row, x = position
             owner = 0 if x <= CORE_LAST else 1
-            zeroed = self.reach_errors(owner, slot, x, HALF[s], ("missing", "mismatch"))
+            zeroed = self.reach_errors(owner, slot, x, -HALF[s] - 2, HALF[s] + 2, ("missing", "mismatch"))
             text = f"{where}: {SIZE_NAMES[s]} jet at (row {row}, global column {x}) of the clean plane"
             if strict or not zeroed:
                 if full[owner, s]:
@@ -351,6 +485,77 @@ class Checker:
                               f"so the generator let the occupancy get too high")
                 else:
                     self.fail(f"{text} is not reported by {INSTANCE_NAMES[owner]}")
+
+
+    def thresholds(self, slot):
+        d = self.data
+        values = d["cluster"][slot] if "cluster" in d else CLUSTER_RESET
+        return dict(zip(CLUSTER_THRESHOLDS, (int(v) for v in values)))
+
+    def clusters(self, slot, frames_by_instance, strict):
+        """Each core cluster of the global plane in the lists and counts of the instance that owns its column."""
+        d = self.data
+        mask = d["mask"][slot].astype(bool)
+        em, had = d["em"][slot], d["had"][slot]
+        clean = [[False] * GLOBAL_COLS, [False] * GLOBAL_COLS]
+        expected, _, _ = cluster_reference(em, had, self.thresholds(slot), clean, mask, GLOBAL_CORE)
+        bad = ((np.where(mask, 0, em) | np.where(mask, 0, had)) >> 10) & 1
+        where = f"slot {slot} (crossing {int(d['xnum'][slot])})"
+        self.cluster_positions += len(expected)
+        for instance, beats in enumerate(frames_by_instance):
+            name = INSTANCE_NAMES[instance]
+            first = INSTANCE_FIRST[instance]
+            owned = {key: value for key, value in expected.items()
+                     if (0 if key[2] <= CORE_LAST else 1) == instance}
+
+            # Suspect of each owned cluster as this instance sees its lanes
+            def suspect_of(row, x):
+                window = bool(bad[max(row - 1, 0) : row + 3, x - 1 : x + 3].any())
+                return window or bool(self.reach_errors(instance, slot, x, -1, 2, ("missing", "mismatch", "badcrc")))
+            want = {}
+            for (which, row, x), (et, isolated, saturated, _) in owned.items():
+                want[which, row, x] = (et, isolated, saturated, suspect_of(row, x))
+            counts, entries = listed_clusters(beats)
+            want_counts = []
+            for which in (EG, TAU):
+                ranked = sorted(((row, x) + value for (kind, row, x), value in want.items() if kind == which),
+                                key=lambda e: (-e[2], e[0], e[1]))
+                want_counts += [len(ranked), sum(1 for e in ranked if e[3])]
+                seen = [(row, column + first, et, iso, sat, sus)
+                        for kind, _, row, column, et, iso, sat, sus in entries if kind == which]
+                self.compared_clusters += len(seen)
+                text = f"{where}: {LIST_NAMES[which]} list of {name}"
+                for row, x, et, iso, sat, sus in seen:
+                    if not CORE_FIRST <= x - first <= CORE_LAST:
+                        self.fail(f"{text} holds column {x - first}, outside the core")
+                        continue
+                    rule = suspect_of(row, x)
+                    if sus != rule:
+                        self.fail(f"{text}: cluster at (row {row}, global column {x}) suspect {int(sus)}, "
+                                  f"the rule gives {int(rule)}")
+                if strict:
+                    top = [tuple(e) for e in ranked[:LIST_LENGTH]]
+                    if seen != top:
+                        self.fail(f"{text} {seen}, the global plane gives {top}")
+                    continue
+
+                # With lane errors, a difference from the clean plane must be flagged or excused
+                for row, x, et, iso, sat, sus in seen:
+                    if want.get((which, row, x), (None,) * 4)[:3] != (et, iso, sat):
+                        if sus:
+                            self.cluster_suspect_needed += 1
+                        else:
+                            self.fail(f"{text}: cluster at (row {row}, global column {x}) ET {et} differs from the "
+                                      f"clean global plane and is not suspect")
+                listed = {(row, x) for row, x, *_ in seen}
+                full = len(seen) == LIST_LENGTH
+                for row, x, et, *_ in ranked[:LIST_LENGTH]:
+                    zeroed = self.reach_errors(instance, slot, x, -1, 2, ("missing", "mismatch"))
+                    if (row, x) not in listed and not zeroed and not full:
+                        self.fail(f"{text}: cluster at (row {row}, global column {x}) of the clean plane is not "
+                                  f"reported")
+            if strict and counts != want_counts:
+                self.fail(f"{where}: counts of {name} {counts}, the global plane gives {want_counts}")
 
 
 def main():
@@ -378,7 +583,9 @@ def main():
         return 1
 
     frames = [read_frames(args.received_a), read_frames(args.received_b)]
-    print(f"check_chip: {len(frames[0])} frames from A, {len(frames[1])} frames from B", flush=True)
+    cluster_frames = [read_frames(args.received_a, "G"), read_frames(args.received_b, "G")]
+    print(f"check_chip: {len(frames[0])} frames and {len(cluster_frames[0])} cluster frames from A, "
+          f"{len(frames[1])} and {len(cluster_frames[1])} from B", flush=True)
     checker = Checker(data)
     trailing = 0
     for instance in range(2):
@@ -408,11 +615,18 @@ def main():
                 checker.fail(f"slot {slot}: instance {INSTANCE_NAMES[instance]} frame carries crossing {number}, "
                              f"the slot is crossing {int(data['xnum'][slot])}")
         checker.crossing(slot, beats, strict)
+        if not (clock in cluster_frames[0] and clock in cluster_frames[1]):
+            checker.fail(f"slot {slot}: a cluster frame is missing in clock {clock}")
+        else:
+            checker.clusters(slot, [cluster_frames[0][clock], cluster_frames[1][clock]], strict)
         if checker.compared_crossings % 20 == 0:
             print(f"check_chip: {checker.compared_crossings} crossings, {checker.compared_jets} jets", flush=True)
 
     print(f"check_chip: compared {checker.compared_crossings} crossings, {checker.compared_positions} "
           f"candidates of the global plane, {checker.compared_jets} reported jets", flush=True)
+    print(f"check_chip: compared {checker.cluster_positions} clusters of the global plane, "
+          f"{checker.compared_clusters} listed clusters, {checker.cluster_suspect_needed} of them suspect "
+          f"where they differ from the clean plane", flush=True)
     if strict:
         print(f"check_chip: compared the missing HT of {checker.compared_ht} crossings, "
               f"{checker.fraction_sums} sums with fraction bits", flush=True)
@@ -421,6 +635,9 @@ def main():
               f"suspect; the missing HT is not compared", flush=True)
     if scenario == "chip_mht" and checker.fraction_sums == 0:
         print("check_chip: FAIL: no missing-HT sum with fraction bits was compared", flush=True)
+        return 1
+    if scenario == "chip_clusters" and checker.compared_clusters == 0:
+        print("check_chip: FAIL: no cluster was compared", flush=True)
         return 1
     if checker.compared_crossings == 0 or checker.compared_jets == 0:
         print("check_chip: FAIL: nothing was compared", flush=True)

@@ -25,6 +25,14 @@ Scenarios and their named seeds:
                          (3, 6, 6) at the next marker of a 32-crossing orbit,
                          the crossings of chip_clean in both, random planes
                          with jets long in eta between them
+  chip_clusters     120  two-layer planes with electrons, taus and split jets
+                         on the A/B boundary, cluster thresholds swapped in at
+                         the lock, hadronic lanes on skews of their own
+                         (K, default 30)
+
+Every scenario but chip_clusters gives each column's tower to the two
+layers in random shares that sum to it, and each lane fault to both lanes
+of its column, unless a fault names a layer.
 """
 
 import argparse
@@ -41,14 +49,16 @@ import gen_scenario  # noqa: E402
 import sfj_events  # noqa: E402
 from gen_scenario import (COEF, CTRL, ET_EDGE, LATENCY, MHT_COS, MHT_SIN, NOISE_THR, ORBIT_LEN, PU_CAP,  # noqa: E402
                           SEED_THR, STATUS, SUM_THR, SWAP_REQ, WIN_HEIGHT)
-from sfj_events import LANES, ROWS  # noqa: E402
+from sfj_events import COLUMNS, HAD_LANE0, ROWS  # noqa: E402
+
+LANES = COLUMNS
 
 GLOBAL_COLS = check_chip.GLOBAL_COLS
 INSTANCE_FIRST = check_chip.INSTANCE_FIRST
 SHARED_LANES = (range(22, 28), range(0, 6))
 ID = 0x0000
 SEEDS = {"chip_clean": 31, "chip_halo_missing": 32, "chip_halo_badcrc": 33, "chip_swap": 34, "chip_mht": 35,
-         "chip_tall": 88}
+         "chip_tall": 88, "chip_clusters": 120}
 CORE_COLS = 16
 CLEAN_LIMIT = 12
 ERROR_LIMIT = 9
@@ -60,7 +70,8 @@ def reset_config():
             "edges": np.full((3, 7), 0x1FFFF, np.int64), "coef": np.full(240, 0x400, np.int64),
             "mask": np.zeros((ROWS, GLOBAL_COLS), bool), "sum_thr": np.zeros(3, np.int64),
             "mht_cos": np.zeros(2 * CORE_COLS, np.int64), "mht_sin": np.zeros(2 * CORE_COLS, np.int64),
-            "height": np.array(gen_scenario.SQUARE_HEIGHTS, np.int64)}
+            "height": np.array(gen_scenario.SQUARE_HEIGHTS, np.int64),
+            "cluster": dict(zip(check_chip.CLUSTER_THRESHOLDS, check_chip.CLUSTER_RESET))}
 
 
 class Chip:
@@ -72,7 +83,14 @@ class Chip:
         self.timing = gen_scenario.Scenario(name, seed, slots)
         self.rng = self.timing.rng
         self.plane = np.zeros((slots, ROWS, GLOBAL_COLS), np.int64)
+        # EM and hadronic towers; a slot whose layers are not given gets its plane split
+        self.layers = np.zeros((slots, 2, ROWS, GLOBAL_COLS), np.int64)
+        self.layers_given = np.zeros(slots, bool)
+        self.layers_done = False
+        self.split_rng = np.random.default_rng([seed, 2 * LANES])
         self.skew = self.rng.integers(0, 7, (2, LANES))
+        # Hadronic lanes take the skews of their EM lanes unless a scenario draws their own
+        self.had_skew = self.skew
         self.faults = [[] for _ in range(slots)]
         self.shadow = reset_config()
         self.active = [reset_config() for _ in range(slots)]
@@ -111,6 +129,8 @@ class Chip:
             self.shadow["sum_thr"][(addr - 0x58) // 4] = data
         elif addr == WIN_HEIGHT:
             self.shadow["height"] = np.array([(data >> 4 * s) & 0xF for s in range(3)], np.int64)
+        elif addr in check_chip.CLUSTER_THRESHOLDS:
+            self.shadow["cluster"][addr] = data
         elif addr not in (CTRL, ORBIT_LEN):
             raise ValueError(f"{self.name}: the check does not follow register {addr:04x}")
         return self.timing.write(clock, addr, data)
@@ -150,46 +170,91 @@ class Chip:
                 return
         raise ValueError(f"{self.name}: slot {slot}: no draw kept the occupancy at {limit} or below")
 
-    def fault(self, slot, instance, lane, kind):
-        self.faults[slot].append((instance, lane, kind))
-        self.note(slot, f"instance {'AB'[instance]} lane {lane} (global column "
-                        f"{INSTANCE_FIRST[instance] + lane}): {kind}")
+    def fault(self, slot, instance, lane, kind, layer=None):
+        """A lane fault of one instance, on both lanes of the column unless a layer (0 EM, 1 hadronic) is given."""
+        self.faults[slot].append((instance, lane, kind, layer))
+        which = "both layers" if layer is None else ("EM", "hadronic")[layer]
+        self.note(slot, f"instance {'AB'[instance] if len(INSTANCE_FIRST) == 2 else instance} lane {lane} "
+                        f"(global column {INSTANCE_FIRST[instance] + lane}), {which}: {kind}")
+
+    def set_layers(self, slot, em, had):
+        """EM and hadronic tower words of a slot over the global columns; the jet plane is their sum."""
+        self.layers[slot] = em, had
+        self.layers_given[slot] = True
+        self.plane[slot] = jet_words(em, had)
+
+    def split_layers(self):
+        """Split every plane whose layers were not given, once, over the global columns."""
+        if self.layers_done:
+            return
+        for slot in range(self.slots):
+            if not self.layers_given[slot]:
+                self.layers[slot] = split_plane(self.plane[slot], self.split_rng)
+        self.layers_done = True
 
     # Output
+    def layer_events(self, instance, first, skew, had_skew):
+        """The 56-lane events of an instance whose sector column 0 is global column first."""
+        self.split_layers()
+        timing = self.timing.events
+        events = sfj_events.Events(0, timing.reset, timing.idle, timing.end)
+        events._alloc(self.slots)
+        events.slots = copy.deepcopy(timing.slots)
+        for what in sfj_events.LANE_OPTIONS:
+            getattr(events, what)[:, :LANES] = getattr(timing, what)
+        sfj_events.mirror_columns(events)
+        for layer in range(2):
+            towers = self.layers[:, layer, :, first : first + LANES]
+            events.towers[:, layer * HAD_LANE0 : layer * HAD_LANE0 + LANES] = np.transpose(towers, (0, 2, 1))
+        events.skew[:, :LANES] = skew
+        events.skew[:, HAD_LANE0:] = had_skew
+        for slot, faults in enumerate(self.faults):
+            for owner, lane, kind, layer in faults:
+                if owner != instance:
+                    continue
+                lanes = [lane, lane + HAD_LANE0] if layer is None else [lane + HAD_LANE0 * layer]
+                if kind == "hdrm":
+                    events.hdrm[slot, lanes] = 0x00
+                elif kind == "hdrx":
+                    events.hdrx[slot, lanes] = (events.slots[slot].xnum + 1) & 0xFFF
+                elif kind == "off":
+                    events.off[slot, lanes] = True
+                elif kind == "crcbad":
+                    events.crcbad[slot, lanes] = True
+                elif kind == "trlm":
+                    events.trlm[slot, lanes] = 0x55
+        return events
+
     def instance_events(self, instance):
-        events = copy.deepcopy(self.timing.events)
         first = INSTANCE_FIRST[instance]
-        events.towers[:] = np.transpose(self.plane[:, :, first : first + LANES], (0, 2, 1))
-        events.skew[:] = self.skew[instance]
+        events = self.layer_events(instance, first, self.skew[instance], self.had_skew[instance])
         if instance == 1:
             for k, slot in enumerate(events.slots):
                 slot.apb = [(phase, kind, addr, self.data_b.get((k, phase, addr), data), strobe)
                             for phase, kind, addr, data, strobe in slot.apb]
-        for slot, faults in enumerate(self.faults):
-            for owner, lane, kind in faults:
-                if owner != instance:
-                    continue
-                if kind == "hdrm":
-                    events.hdrm[slot, lane] = 0x00
-                elif kind == "hdrx":
-                    events.hdrx[slot, lane] = (events.slots[slot].xnum + 1) & 0xFFF
-                elif kind == "off":
-                    events.off[slot, lane] = True
-                elif kind == "crcbad":
-                    events.crcbad[slot, lane] = True
         events.comments = [f"generated by gen_chip.py --scenario {self.name} --seed {self.seed}",
                            f"instance {'AB'[instance]}: global columns {first} to {first + LANES - 1}"]
         return events
 
-    def global_arrays(self):
-        lane_flags = {kind: np.zeros((2, self.slots, LANES), bool) for kind in ("missing", "mismatch", "badcrc")}
+    def lane_flags(self, instances):
+        """Missing-header, mismatch and bad-CRC flags by instance, slot and lane (hadronic lane i at 28+i)."""
+        flags = {kind: np.zeros((instances, self.slots, 2 * LANES), bool) for kind in ("missing", "mismatch", "badcrc")}
         for slot, faults in enumerate(self.faults):
-            for instance, lane, kind in faults:
-                name = {"hdrm": "missing", "off": "missing", "hdrx": "mismatch", "crcbad": "badcrc"}[kind]
-                lane_flags[name][instance, slot, lane] = True
+            for instance, lane, kind, layer in faults:
+                name = {"hdrm": "missing", "off": "missing", "hdrx": "mismatch", "crcbad": "badcrc",
+                        "trlm": "badcrc"}[kind]
+                lanes = [lane, lane + HAD_LANE0] if layer is None else [lane + HAD_LANE0 * layer]
+                flags[name][instance, slot, lanes] = True
+        return flags
+
+    def global_arrays(self):
+        self.split_layers()
+        lane_flags = self.lane_flags(2)
         return dict(
             scenario=np.array(self.name), base=np.array(self.timing.events.base),
             towers=self.plane.astype(np.uint16),
+            em=self.layers[:, 0].astype(np.uint16), had=self.layers[:, 1].astype(np.uint16),
+            cluster=np.array([[c["cluster"][addr] for addr in check_chip.CLUSTER_THRESHOLDS] for c in self.active]),
             xnum=np.array([s.xnum for s in self.timing.events.slots], np.int64),
             issued=self.issued,
             noise=np.array([c["noise"] for c in self.active]), pu_cap=np.array([c["pu_cap"] for c in self.active]),
@@ -203,6 +268,28 @@ class Chip:
 
 
 # Physics helpers on rows by global columns
+
+def jet_words(em, had):
+    """Tower words of the jet path from two layers: the sum limited to 1023, the bad bits ORed."""
+    em, had = np.asarray(em, np.int64), np.asarray(had, np.int64)
+    return np.minimum((em & 0x3FF) + (had & 0x3FF), 0x3FF) | (((em | had) >> 10) & 1) << 10
+
+
+def split_plane(words, rng):
+    """EM and hadronic layers of a plane of any width that sum to it, by the event file helper.
+
+    The helper splits 28 columns at a time, so the plane is padded to a
+    multiple of 28 and split in blocks.
+    """
+    rows, cols = words.shape
+    blocks = -(-cols // LANES)
+    padded = np.zeros((rows, blocks * LANES), np.int64)
+    padded[:, :cols] = words
+    layers = sfj_events.split_towers(padded.reshape(rows, blocks, LANES), rng).astype(np.int64)
+    em = layers[:, :, :LANES].reshape(rows, -1)[:, :cols]
+    had = layers[:, :, LANES:].reshape(rows, -1)[:, :cols]
+    return em, had
+
 
 def empty():
     return np.zeros((ROWS, GLOBAL_COLS), np.int64)
@@ -538,6 +625,102 @@ def scenario_chip_tall(name, seed, crossings):
     return chip
 
 
+def cluster_plane(rng, deposits=(6, 16)):
+    """EM and hadronic towers with electrons, taus, split jets and saturated towers, most near the A/B boundary."""
+    em = rng.poisson(0.4, (ROWS, GLOBAL_COLS)).astype(np.int64)
+    had = rng.poisson(0.4, (ROWS, GLOBAL_COLS)).astype(np.int64)
+    for _ in range(rng.integers(*deposits)):
+        centre = 21.5 if rng.random() < 0.7 else rng.uniform(6, 38)
+        row = int(rng.integers(0, ROWS - 1))
+        col = int(np.clip(round(centre + rng.uniform(-6, 6)), 0, GLOBAL_COLS - 2))
+        kind = rng.random()
+        if kind < 0.35:
+            em[row : row + 2, col : col + 2] += rng.integers(0, 300, (2, 2))
+        elif kind < 0.6:
+            had[row : row + 2, col : col + 2] += rng.integers(0, 400, (2, 2))
+            em[row : row + 2, col : col + 2] += rng.integers(0, 60, (2, 2))
+        elif kind < 0.9:
+            jet = np.zeros((ROWS, GLOBAL_COLS), np.int64)
+            gaussian(jet, row + rng.random(), col + rng.random(), rng.uniform(50, 1200), rng.uniform(0.6, 1.4))
+            share = np.rint(jet * rng.uniform(0.1, 0.9)).astype(np.int64)
+            em += share
+            had += jet - share
+        else:
+            (em if rng.random() < 0.5 else had)[row, col] = 0x3FF
+    em, had = np.minimum(em, 0x3FF), np.minimum(had, 0x3FF)
+    for plane in (em, had):
+        plane |= (rng.random(plane.shape) < 0.002).astype(np.int64) << 10
+    return em, had
+
+
+def directed_clusters():
+    """Two-layer crossings on the A/B boundary: (em, had, text)."""
+    cases = []
+    em, had = empty(), empty()
+    for row, col in ((3, 20), (11, 21), (19, 22), (27, 23)):
+        em[row : row + 2, col : col + 2] = ((300, 200), (100, 50))
+    cases.append((em, had, "electrons on global anchors 20 and 21 of A and 22 and 23 of B"))
+    em, had = empty(), empty()
+    for row, col, value in ((4, 22, 200), (12, 23, 220), (20, 21, 240), (28, 16, 260), (34, 27, 280)):
+        had[row, col] = value
+    cases.append((em, had, "lone hadronic towers on global columns 16, 21, 22, 23 and 27: RoIs on anchors 15, 20, "
+                           "21, 22 and 26"))
+    em, had = empty(), empty()
+    em[10:12, 21:23] = 150
+    had[10:12, 21:23] = 90
+    em[24:26, 20:24] = 120
+    cases.append((em, had, "a plateau across the boundary in both layers and a 2x4 block across it"))
+    em, had = empty(), empty()
+    em[6:8, 21:23] = ((400, 300), (200, 100))
+    em[5, 20] = 60
+    had[8, 23] = 70
+    em[30:32, 22:24] = ((380, 280), (180, 80))
+    em[29, 21] = 1 << 10
+    had[32, 24] = 0x3FF
+    cases.append((em, had, "rings across the boundary, a bad ring tower in A's columns and a saturated one in B's"))
+    return cases
+
+
+def scenario_chip_clusters(name, seed, crossings):
+    count = crossings or 30
+    thresholds = {check_chip.NOISE_EM: 1, check_chip.NOISE_HAD: 1, check_chip.ROI_THR: 25, check_chip.EG_THR: 20,
+                  check_chip.EG_HAD_VETO: 60, check_chip.EG_EM_ISO: 40, check_chip.EG_HAD_ISO: 40,
+                  check_chip.TAU_THR: 30, check_chip.TAU_EM_ISO: 40}
+    cases = directed_clusters()
+    lock = 6
+    chip = Chip(name, seed, lock + len(cases) + count + 2)
+    rng = chip.rng
+    chip.had_skew = np.random.default_rng([seed, 7]).integers(0, 7, (2, LANES))
+    common_reads(chip, lock)
+
+    # Cluster thresholds swapped in at the lock
+    clock = chip.writes(chip.clock(0, 4), sorted(thresholds.items()))
+    request = chip.write(chip.timing.free(clock), CTRL, SWAP_REQ)
+    if request + 2 > chip.clock(lock):
+        raise ValueError(f"{name}: the thresholds do not fit before slot {lock}")
+    chip.timing.swen(lock, 1)
+    chip.timing.swen(lock + 1, 0)
+    chip.lock(lock)
+    chip.swap(lock)
+    chip.note(lock, "lock, cluster thresholds swapped in; hadronic lanes on skews of their own")
+    for k, (em, had, text) in enumerate(cases):
+        chip.set_layers(lock + k, em, had)
+        most, _ = chip.occupancy(lock + k, chip.plane[lock + k])
+        if most > CLEAN_LIMIT:
+            raise ValueError(f"{name}: directed case '{text}' has {most} jets in one instance")
+        chip.note(lock + k, text)
+    for k in range(lock + len(cases), lock + len(cases) + count):
+        for _ in range(DRAW_TRIES):
+            em, had = cluster_plane(rng)
+            most, total = chip.occupancy(k, jet_words(em, had))
+            if most <= CLEAN_LIMIT and total:
+                chip.set_layers(k, em, had)
+                break
+        else:
+            raise ValueError(f"{name}: slot {k}: no draw kept the jet occupancy at {CLEAN_LIMIT} or below")
+    return chip
+
+
 SCENARIOS = {
     "chip_clean": scenario_chip_clean,
     "chip_halo_missing": scenario_chip_halo_missing,
@@ -545,6 +728,7 @@ SCENARIOS = {
     "chip_swap": scenario_chip_swap,
     "chip_mht": scenario_chip_mht,
     "chip_tall": scenario_chip_tall,
+    "chip_clusters": scenario_chip_clusters,
 }
 
 

@@ -52,6 +52,7 @@ import tempfile
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import check_chip  # noqa: E402
 import gen_scenario as gs  # noqa: E402
 import sfj_events  # noqa: E402
 import sfj_model  # noqa: E402
@@ -59,12 +60,13 @@ from gen_scenario import (CLUSTER_REGISTERS, CTRL, EG_EM_ISO, EG_HAD_ISO, EG_HAD
                           NOISE_HAD, NOISE_THR, ORBIT_LEN, ROI_THR, STATUS, SWAP_REQ, TAU_EM_ISO, TAU_THR)
 from sfj_events import COLUMNS, HAD_LANE0, ROWS  # noqa: E402
 
+from check_chip import EG, LIST_NAMES, TAU  # noqa: E402
+from check_chip import cluster_reference as reference  # noqa: E402
+
 CORE_FIRST = 6
 CORE_LAST = 21
 LIST_LENGTH = 12
 GROUP_ROWS = 4
-EG, TAU = 0, 1
-LIST_NAMES = ("e/gamma", "tau")
 SATURATED = 0x3FF
 BAD = 1 << 10
 FIRST_BEAT = sfj_model.FIRST_BEAT
@@ -75,110 +77,6 @@ NAMES = {NOISE_EM: "NOISE_EM", NOISE_HAD: "NOISE_HAD", ROI_THR: "ROI_THR", EG_TH
 # Thresholds of most directed cases: every cut well below the deposits, isolation at 30
 DIRECTED = {NOISE_EM: 0, NOISE_HAD: 0, ROI_THR: 20, EG_THR: 20, EG_HAD_VETO: 20, EG_EM_ISO: 30, EG_HAD_ISO: 30,
             TAU_THR: 20, TAU_EM_ISO: 30}
-
-
-# Reference on a plane of any width
-
-def layer_et(words, noise, mask):
-    """Conditioned ET, saturated and bad flags of one layer's tower words."""
-    words = np.asarray(words, np.int64)
-    raw = words & 0x3FF
-    saturated = (raw == SATURATED) & ~mask
-    bad = ((words >> 10) & 1).astype(bool) & ~mask
-    et = np.where(mask | (raw < noise), 0, raw)
-    return et, saturated, bad
-
-
-def shifted(values, rows_above=1, rows_below=2, cols_left=1, cols_right=2):
-    """A function giving values[r + dr, x + dx] for every anchor (r, x), zero outside the plane."""
-    rows, cols = values.shape
-    padded = np.zeros((rows + rows_above + rows_below, cols + cols_left + cols_right), values.dtype)
-    padded[rows_above : rows_above + rows, cols_left : cols_left + cols] = values
-
-    def at(dr, dx):
-        return padded[rows_above + dr : rows_above + dr + rows, cols_left + dx : cols_left + dx + cols]
-    return at
-
-
-def quantities(em, had):
-    """E2, H2, R, Ei, Hi, Ec and Tc of every anchor (r, x) of a plane, towers outside it zero."""
-    e, h = shifted(em), shifted(had)
-    core = [(0, 0), (0, 1), (1, 0), (1, 1)]
-    window = [(dr, dx) for dr in range(-1, 3) for dx in range(-1, 3)]
-    e2 = sum(e(dr, dx) for dr, dx in core)
-    h2 = sum(h(dr, dx) for dr, dx in core)
-    ei = sum(e(dr, dx) for dr, dx in window) - e2
-    hi = sum(h(dr, dx) for dr, dx in window) - h2
-    ec = np.maximum.reduce([e(0, 0) + e(0, 1), e(1, 0) + e(1, 1), e(0, 0) + e(1, 0), e(0, 1) + e(1, 1)])
-    return {"E2": e2, "H2": h2, "R": e2 + h2, "Ei": ei, "Hi": hi, "Ec": ec, "Tc": ec + h2}
-
-
-def any_in(flags, places):
-    at = shifted(flags.astype(np.int64))
-    return sum(at(dr, dx) for dr, dx in places) > 0
-
-
-def rois(values, threshold, columns):
-    """RoI mask at the anchors of the given columns by the asymmetric rule on R over the 8 neighbours.
-
-    Anchors exist at every column but the last of the plane; a neighbour
-    outside the rows or the anchors imposes nothing.
-    """
-    rows, cols = values.shape
-    exists = np.zeros((rows, cols), bool)
-    exists[:, : cols - 1] = True
-    near = shifted(values, 1, 1, 1, 1)
-    present = shifted(exists, 1, 1, 1, 1)
-    found = values >= threshold
-    for dr in (-1, 0, 1):
-        for dx in (-1, 0, 1):
-            if dr == 0 and dx == 0:
-                continue
-            if dr < 0 or (dr == 0 and dx < 0):
-                beats = values > near(dr, dx)
-            else:
-                beats = values >= near(dr, dx)
-            found &= beats | ~present(dr, dx)
-    chosen = np.zeros((rows, cols), bool)
-    chosen[:, list(columns)] = True
-    return found & chosen & exists
-
-
-def reference(em_words, had_words, thresholds, errors, mask=None, columns=range(CORE_FIRST, CORE_LAST + 1)):
-    """Candidates of one crossing: {(list, row, column): (ET, isolated, saturated, suspect)} and the quantities.
-
-    errors[layer][c] is true when the lane of that layer and column was
-    zeroed or failed its CRC. Anchors of columns outside the given ones are
-    neighbours only.
-    """
-    em_words = np.asarray(em_words, np.int64)
-    mask = np.zeros(em_words.shape, bool) if mask is None else mask
-    t = thresholds
-    em, em_sat, em_bad = layer_et(em_words, t[NOISE_EM], mask)
-    had, had_sat, had_bad = layer_et(had_words, t[NOISE_HAD], mask)
-    q = quantities(em, had)
-    core = [(0, 0), (0, 1), (1, 0), (1, 1)]
-    window = [(dr, dx) for dr in range(-1, 3) for dx in range(-1, 3)]
-    eg_sat = any_in(em_sat, core)
-    tau_sat = any_in(em_sat | had_sat, core)
-    bad = any_in(em_bad | had_bad, window)
-    lane_error = np.asarray(errors[0], bool) | np.asarray(errors[1], bool)
-    # Decide the halo anchors beside the columns too, for the cases that look at them
-    decided = range(max(min(columns) - 1, 0), min(max(columns) + 2, em_words.shape[1] - 1))
-    found = rois(q["R"], t[ROI_THR], decided)
-    listed = np.zeros(found.shape, bool)
-    listed[:, list(columns)] = True
-    result = {}
-    for r, x in zip(*np.nonzero(found & listed)):
-        r, x = int(r), int(x)
-        suspect = bool(bad[r, x]) or bool(lane_error[max(x - 1, 0) : x + 3].any())
-        if q["Ec"][r, x] >= t[EG_THR] and q["H2"][r, x] <= t[EG_HAD_VETO]:
-            isolated = q["Ei"][r, x] <= t[EG_EM_ISO] and q["Hi"][r, x] <= t[EG_HAD_ISO]
-            result[EG, r, x] = (int(q["Ec"][r, x]), bool(isolated), bool(eg_sat[r, x]), suspect)
-        if q["Tc"][r, x] >= t[TAU_THR]:
-            isolated = q["Ei"][r, x] <= t[TAU_EM_ISO]
-            result[TAU, r, x] = (int(q["Tc"][r, x]), bool(isolated), bool(tau_sat[r, x]), suspect)
-    return result, q, found
 
 
 def ranked(result, which):
