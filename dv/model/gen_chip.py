@@ -174,8 +174,15 @@ class Chip:
         """A lane fault of one instance, on both lanes of the column unless a layer (0 EM, 1 hadronic) is given."""
         self.faults[slot].append((instance, lane, kind, layer))
         which = "both layers" if layer is None else ("EM", "hadronic")[layer]
-        self.note(slot, f"instance {'AB'[instance] if len(INSTANCE_FIRST) == 2 else instance} lane {lane} "
-                        f"(global column {INSTANCE_FIRST[instance] + lane}), {which}: {kind}")
+        self.note(slot, f"instance {self.label(instance)} lane {lane} (global column "
+                        f"{self.first_column(instance) + lane}), {which}: {kind}")
+
+    def label(self, instance):
+        return "AB"[instance]
+
+    def first_column(self, instance):
+        """Global column of the instance's sector column 0."""
+        return INSTANCE_FIRST[instance]
 
     def set_layers(self, slot, em, had):
         """EM and hadronic tower words of a slot over the global columns; the jet plane is their sum."""

@@ -18,10 +18,16 @@ Scenarios and their named seeds:
                    the slot of the reset and no frame after it
   chip4_delay  73  one instance's orbit marker and lanes late by k clocks
                    (1 to 7), the DELAY of the other three ports set to k
+  chip4_layer_errors  79  bad CRCs and trailer markers on the EM or the
+                   hadronic lane of one column while the other layer is
+                   good, on core and halo lanes of every instance, the
+                   crossings of chip4_clean and K random ones (default 8)
+
+Each column's tower is split into two layers that sum to it, and a fault
+goes to both lanes of its column unless it names a layer.
 """
 
 import argparse
-import copy
 import os
 import subprocess
 import sys
@@ -34,7 +40,9 @@ import gen_chip  # noqa: E402
 import gen_scenario  # noqa: E402
 import sfj_events  # noqa: E402
 from gen_scenario import CNT_THR, CTRL, LATENCY, MHT_COS, MHT_SIN, RESYNC, STATUS, SUM_THR, SWAP_REQ  # noqa: E402
-from sfj_events import LANES, ROWS, SLOT_CLOCKS  # noqa: E402
+from sfj_events import COLUMNS, ROWS, SLOT_CLOCKS  # noqa: E402
+
+LANES = COLUMNS
 
 INSTANCES = 4
 CORE_COLS = 16
@@ -43,11 +51,12 @@ REGION_COLS = INSTANCES * CORE_COLS
 PLANE_COLS = REGION_COLS + 2 * HALO
 REGION_CORE = range(HALO, HALO + REGION_COLS)
 SIZES = check_chip.SIZES
+HALF = check_chip.HALF
 LIST_LENGTH = 12
 BEATS = 12
 MERGE_LATENCY = 16
 INSTANCE_FIRST_BEAT = check_chip.FIRST_BEAT
-SEEDS = {"chip4_clean": 71, "chip4_reset": 72, "chip4_delay": 73}
+SEEDS = {"chip4_clean": 71, "chip4_reset": 72, "chip4_delay": 73, "chip4_layer_errors": 79}
 CLEAN_LIMIT = gen_chip.CLEAN_LIMIT
 MERGE_RESET_CLOCKS = 4
 MERGE_APB_SPACING = 4
@@ -103,6 +112,7 @@ class Chip4(gen_chip.Chip):
     def __init__(self, name, seed, slots):
         super().__init__(name, seed, slots)
         self.skew = self.rng.integers(0, 7, (INSTANCES, LANES))
+        self.had_skew = self.skew
         self.shadow = region_config()
         self.active = [region_config() for _ in range(slots)]
         # Write data of each instance where they differ, by slot, phase and address
@@ -132,11 +142,15 @@ class Chip4(gen_chip.Chip):
             counts[(x - HALO) // CORE_COLS, s] += 1
         return counts.max(), len(jets)
 
+    def label(self, instance):
+        return str(instance)
+
+    def first_column(self, instance):
+        return CORE_COLS * instance - HALO
+
     def instance_events(self, p):
-        events = copy.deepcopy(self.timing.events)
         first = CORE_COLS * p
-        events.towers[:] = np.transpose(self.plane[:, :, first : first + LANES], (0, 2, 1))
-        events.skew[:] = self.skew[p]
+        events = self.layer_events(p, first, self.skew[p], self.had_skew[p])
         events.idle += self.delay[p]
         for k, slot in enumerate(events.slots):
             slot.apb = [(phase, kind, addr, self.instance_data.get((k, phase, addr), [data] * INSTANCES)[p], strobe)
@@ -409,10 +423,30 @@ def scenario_chip4_delay(name, seed, crossings):
     return chip
 
 
+def scenario_chip4_layer_errors(name, seed, crossings):
+    cases = directed_clean()
+    count = 8 if crossings is None else crossings
+    chip, lock = start(name, seed, len(cases) + count)
+    fill(chip, lock, cases, count)
+    rng = np.random.default_rng([seed, 3])
+
+    # One or two faults a crossing, each on one layer, core and halo lanes of every instance
+    for n, slot in enumerate(range(lock, lock + len(cases) + count)):
+        for extra in range(1 + n % 2):
+            instance = (n + extra) % INSTANCES
+            column = int(rng.choice([int(rng.integers(0, HALO)), int(rng.integers(HALO, HALO + CORE_COLS)),
+                                     int(rng.integers(HALO + CORE_COLS, LANES))]))
+            chip.fault(slot, instance, column, ("crcbad", "trlm")[(n + extra) % 2], layer=(n + extra // 2) % 2)
+    finish(chip)
+    merge_reads(chip, chip.first_beat(lock, 0), chip.first_beat(chip.slots - 1, 0) + 40)
+    return chip
+
+
 SCENARIOS = {
     "chip4_clean": scenario_chip4_clean,
     "chip4_reset": scenario_chip4_reset,
     "chip4_delay": scenario_chip4_delay,
+    "chip4_layer_errors": scenario_chip4_layer_errors,
 }
 
 
@@ -493,6 +527,16 @@ def signed(value, bits):
 class GlobalCheck:
     def __init__(self, chip):
         self.chip = chip
+        flags = chip.lane_flags(INSTANCES)
+        # Lane errors by instance, slot and sector column, either layer
+        self.errors = np.zeros((INSTANCES, chip.slots, LANES), bool)
+        self.flag_words = np.zeros((INSTANCES, chip.slots, 3), np.int64)
+        for kind, name in enumerate(("missing", "mismatch", "badcrc")):
+            columns = flags[name][:, :, :LANES] | flags[name][:, :, LANES:]
+            self.errors |= columns
+            weights = 1 << np.arange(CORE_COLS, dtype=np.int64)
+            self.flag_words[:, :, kind] = (columns[:, :, HALO : HALO + CORE_COLS] * weights).sum(axis=2)
+        self.suspect_from_lanes = 0
         self.failures = 0
         self.frames = 0
         self.jets = 0
@@ -527,18 +571,30 @@ class GlobalCheck:
         header = lane(beats[0], 0)
         xnum = chip.timing.events.slots[slot].xnum
         present = sum(1 << p for p in included)
-        expect = xnum | present << 16 | sum(1 << p for p in bad) << 24
+        halo = [p for p in included if self.errors[p, slot, :HALO].any() or self.errors[p, slot, HALO + CORE_COLS :].any()]
+        expect = xnum | present << 16 | sum(1 << p for p in bad) << 24 | sum(1 << p for p in halo) << 28
         if header != expect:
             self.fail(f"{where}: beat 0 lane 0 {header:016x}, the scenario gives {expect:016x}")
-        if any(lane(beats[0], index) for index in (1, 2, 3)):
-            self.fail(f"{where}: lane flags set without lane faults")
+        for index in (1, 2, 3):
+            want = sum(int(self.flag_words[p, slot, index - 1]) << (CORE_COLS * p) for p in included)
+            if lane(beats[0], index) != want:
+                self.fail(f"{where}: beat 0 lane {index} {lane(beats[0], index):016x}, the lane faults give {want:016x}")
         owner = {key: (key[2] - HALO) // CORE_COLS for key in jets}
+
+        # A jet is suspect when its window holds a bad tower or a lane of its columns x-h-2 to x+h+2 failed
+        def suspect(key, has_bad):
+            s, _, x = key
+            local = x - CORE_COLS * owner[key]
+            reach = self.errors[owner[key], slot, max(local - HALF[s] - 2, 0) : local + HALF[s] + 3].any()
+            if reach and not has_bad:
+                self.suspect_from_lanes += 1
+            return has_bad or bool(reach)
         for s in range(SIZES):
             entries = merged_entries(beats, s)
             good = {key: value for key, value in jets.items()
                     if key[0] == s and owner[key] in included and owner[key] not in bad}
-            expected = [jet_word(et, row, x - HALO, sat, has_bad)
-                        for (_, row, x), (et, sat, has_bad) in good.items()]
+            expected = [jet_word(et, key[1], key[2] - HALO, sat, suspect(key, has_bad))
+                        for key, (et, sat, has_bad) in good.items()]
             # Jets of a bad port count where they arrived, and must be real and suspect
             for word in entries:
                 if not word >> 28 & 1:
@@ -612,11 +668,14 @@ def check_global(chip, path):
             checker.frame(slot, clock, frames[clock])
     print(f"gen_chip4: compared {checker.frames} merged frames with the global plane: {checker.jets} "
           f"jets, {checker.complete} lists holding every jet of the region and {checker.truncated} "
-          f"lists cut at 12, {checker.fraction_sums} vector sums with fraction bits", flush=True)
+          f"lists cut at 12, {checker.fraction_sums} vector sums with fraction bits, "
+          f"{checker.suspect_from_lanes} jets suspect from a lane error", flush=True)
     if checker.frames == 0 or checker.jets == 0:
         checker.fail("nothing was compared")
     if chip.name == "chip4_clean" and (checker.truncated == 0 or checker.fraction_sums == 0):
         checker.fail("no list was cut at 12 or no vector sum had fraction bits")
+    if chip.name == "chip4_layer_errors" and checker.suspect_from_lanes == 0:
+        checker.fail("no jet was made suspect by a lane error in one layer")
     return checker.failures
 
 
