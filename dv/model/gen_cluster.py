@@ -247,7 +247,7 @@ def scenario_clu_electron(sc, crossings):
     core_block(em, 20, 8, (100, 10, 90, 5))
     core_block(em, 28, 13, (10, 100, 5, 90))
     cases.append((em, had, "Ec from the lower row, the upper row, the lower column and the upper column of a core"))
-    directed(sc, SEEDS["clu_electron"], cases)
+    directed(sc, gs.SEEDS["clu_electron"], cases)
 
 
 def confirm_clu_electron(sc, crossings):
@@ -287,7 +287,7 @@ def scenario_clu_photon_veto(sc, crossings):
     core_block(em, 10, 12, (150, 100, 0, 5))
     put(had, {(12, 11): 200, (12, 14): 200})
     cases.append((em, had, "a photon with 400 of hadronic energy in its ring only, not vetoed"))
-    directed(sc, SEEDS["clu_photon_veto"], cases)
+    directed(sc, gs.SEEDS["clu_photon_veto"], cases)
 
 
 def confirm_clu_photon_veto(sc, crossings):
@@ -330,7 +330,7 @@ def scenario_clu_tau(sc, crossings):
     put(em, {(14, 16): 30})
     put(had, {(14, 13): 200})
     cases.append((em, had, "taus with an EM ring of 31 (not isolated) and of 30 beside a hadronic ring (isolated)"))
-    directed(sc, SEEDS["clu_tau"], cases)
+    directed(sc, gs.SEEDS["clu_tau"], cases)
 
 
 def confirm_clu_tau(sc, crossings):
@@ -364,7 +364,7 @@ def scenario_clu_lone_tower(sc, crossings):
             for n, (row, col) in enumerate(LONE_PLACES):
                 plane[row + dr, col + dx] = 100 + 50 * n
             cases.append((em, had, f"lone {layer} towers at place ({dr},{dx}) of the 2x2 from anchors {LONE_PLACES}"))
-    directed(sc, SEEDS["clu_lone_tower"], cases)
+    directed(sc, gs.SEEDS["clu_lone_tower"], cases)
 
 
 def confirm_clu_lone_tower(sc, crossings):
@@ -395,7 +395,7 @@ def scenario_clu_plateau(sc, crossings):
             em[row : row + rows, col : col + cols] = value
         had[29 : 29 + rows, 16 : 16 + cols] = value
         cases.append((em, had, f"{rows}x{cols} blocks of {value}, equal R on neighbouring anchors"))
-    directed(sc, SEEDS["clu_plateau"], cases)
+    directed(sc, gs.SEEDS["clu_plateau"], cases)
 
 
 def plateaus(c):
@@ -454,7 +454,7 @@ def scenario_clu_spacing(sc, crossings):
     lattice((1, 3), (7, 9), plane=em)
     lattice((37, 39), (19, 21), plane=em)
     cases.append((em, had, "EM towers 2 apart on rows 1 and 3, 37 and 39"))
-    directed(sc, SEEDS["clu_spacing"], cases)
+    directed(sc, gs.SEEDS["clu_spacing"], cases)
 
 
 def confirm_clu_spacing(sc, crossings):
@@ -491,7 +491,7 @@ def scenario_clu_dense(sc, crossings):
     dense_group(6, em)
     dense_group(6, had, first=50, step=3)
     cases.append((em, had, "16 RoIs in group 6 from towers in both layers"))
-    directed(sc, SEEDS["clu_dense"], cases)
+    directed(sc, gs.SEEDS["clu_dense"], cases)
 
 
 def confirm_clu_dense(sc, crossings):
@@ -511,7 +511,7 @@ def confirm_clu_dense(sc, crossings):
 
 
 def scenario_clu_overflow(sc, crossings):
-    rng = np.random.default_rng(SEEDS["clu_overflow"])
+    rng = np.random.default_rng(gs.SEEDS["clu_overflow"])
     cases = []
     places = [(row, col) for row in range(1, ROWS, 5) for col in (8, 12, 16, 20)]
     em, had = planes()
@@ -534,7 +534,7 @@ def scenario_clu_overflow(sc, crossings):
         core_block(em, row, col, tuple(int(v) for v in rng.integers(30, 400, 4)))
         core_block(had, row, col, tuple(int(v) for v in rng.integers(0, 60, 4)))
     cases.append((em, had, "random clusters over EM pileup"))
-    directed(sc, SEEDS["clu_overflow"], cases)
+    directed(sc, gs.SEEDS["clu_overflow"], cases)
 
 
 def confirm_clu_overflow(sc, crossings):
@@ -647,7 +647,7 @@ def scenario_clu_thresholds(sc, crossings):
     first = THRESHOLD_SETS[0]
     pairs = [(ORBIT_LEN, orbit)] + threshold_pairs(first)
     lock = gs.slots_for(pairs)
-    sc.__init__(sc.name, SEEDS["clu_thresholds"], lock + len(THRESHOLD_SETS) * orbit + 2, layered=True)
+    sc.__init__(sc.name, gs.SEEDS["clu_thresholds"], lock + len(THRESHOLD_SETS) * orbit + 2, layered=True)
     gs.configure_at_lock(sc, pairs, lock)
     sc.swen(lock + 1, 0)
     sc.mark(lock)
@@ -726,7 +726,7 @@ def scenario_clu_edges(sc, crossings):
     core_block(em, 38, 15, (80, 80, 80, 80))
     put(had, {(37, 14): 20})
     cases.append((em, had, "clusters with their core on rows 0 and 1 and on rows 38 and 39, rings cut by the edge"))
-    directed(sc, SEEDS["clu_edges"], cases)
+    directed(sc, gs.SEEDS["clu_edges"], cases)
 
 
 def confirm_clu_edges(sc, crossings):
@@ -772,7 +772,7 @@ def scenario_clu_saturated(sc, crossings):
     core_block(had, 8, 10, (SATURATED, SATURATED, SATURATED, SATURATED))
     core_block(em, 24, 15, (1022, 1022, 0, 0))
     cases.append((em, had, "a core saturated in both layers (R 8184, Ec 2046, Tc 6138), a core of 1022"))
-    directed(sc, SEEDS["clu_saturated"], cases, {**DIRECTED, EG_HAD_VETO: 0xFFF})
+    directed(sc, gs.SEEDS["clu_saturated"], cases, {**DIRECTED, EG_HAD_VETO: 0xFFF})
 
 
 def confirm_clu_saturated(sc, crossings):
@@ -820,7 +820,7 @@ def scenario_clu_bad(sc, crossings):
     core_block(em, 30, 8, (200, 100, 0, 0))
     put(em, {(32, 10): BAD})
     cases.append((em, had, "bad towers in a core of either layer and at the ring's far corner"))
-    directed(sc, SEEDS["clu_bad"], cases)
+    directed(sc, gs.SEEDS["clu_bad"], cases)
 
 
 def confirm_clu_bad(sc, crossings):
@@ -877,7 +877,7 @@ def scenario_clu_layer_errors(sc, crossings):
         core_block(em, row, cluster_col, (150, 60, 0, 0))
     cases.append((em, had, "EM lane of column 11 off and hadronic lane of column 14 bad CRC"))
     plans.append([(0, 11, "off"), (1, 14, "crcbad")])
-    lock = directed(sc, SEEDS["clu_layer_errors"], cases)
+    lock = directed(sc, gs.SEEDS["clu_layer_errors"], cases)
     for k, faults in enumerate(plans):
         for layer, column, kind in faults:
             lane = column + HAD_LANE0 * layer
@@ -939,7 +939,7 @@ def scenario_clu_layer_sums(sc, crossings):
     em[28:30, 15:17] = 511
     had[28:30, 15:17] = 511
     cases.append((em, had, "a 3x3 block whose towers sum to 1100 and a 2x2 block at 1022"))
-    directed(sc, SEEDS["clu_layer_sums"], cases, {**DIRECTED, EG_HAD_VETO: 0xFFF}, extra=[(NOISE_THR, 0)])
+    directed(sc, gs.SEEDS["clu_layer_sums"], cases, {**DIRECTED, EG_HAD_VETO: 0xFFF}, extra=[(NOISE_THR, 0)])
 
 
 def confirm_clu_layer_sums(sc, crossings):
@@ -978,7 +978,7 @@ def scenario_clu_swap_badcrc(sc, crossings):
             {**DIRECTED, ROI_THR: 30, EG_HAD_VETO: 0, TAU_EM_ISO: 3}]
     pairs = [(ORBIT_LEN, orbit)] + threshold_pairs(sets[0])
     lock = gs.slots_for(pairs)
-    sc.__init__(sc.name, SEEDS["clu_swap_badcrc"], lock + len(sets) * orbit + 4, layered=True)
+    sc.__init__(sc.name, gs.SEEDS["clu_swap_badcrc"], lock + len(sets) * orbit + 4, layered=True)
     rng = sc.rng
     gs.configure_at_lock(sc, pairs, lock)
     sc.swen(lock + 1, 0)
@@ -1032,7 +1032,7 @@ def confirm_clu_swap_badcrc(sc, crossings):
 
 def scenario_clu_reset(sc, crossings):
     lock = gs.slots_for(threshold_pairs(DIRECTED))
-    sc.__init__(sc.name, SEEDS["clu_reset"], lock + 40, layered=True)
+    sc.__init__(sc.name, gs.SEEDS["clu_reset"], lock + 40, layered=True)
     rng = sc.rng
     for k in range(lock, sc.slots):
         sc.set_towers(k, cluster_physics(rng, "physics"))
@@ -1118,7 +1118,7 @@ def scenario_clu_random(sc, crossings):
     probe = np.random.default_rng(0)
     pairs = [(ORBIT_LEN, orbit)] + gs.random_config(probe) + threshold_pairs(random_thresholds(probe))
     lock = gs.slots_for(pairs)
-    sc.__init__(sc.name, SEEDS["clu_random"], lock + orbits * orbit + 2, layered=True)
+    sc.__init__(sc.name, gs.SEEDS["clu_random"], lock + orbits * orbit + 2, layered=True)
     rng = sc.rng
     pairs = [(ORBIT_LEN, orbit)] + gs.random_config(rng) + threshold_pairs(random_thresholds(rng))
     gs.configure_at_lock(sc, pairs, lock)
@@ -1180,7 +1180,7 @@ def scenario_clu_full_occupancy(sc, crossings):
     count = crossings or 10000
     pairs = threshold_pairs(DIRECTED)
     lock = gs.slots_for(pairs)
-    sc.__init__(sc.name, SEEDS["clu_full_occupancy"], lock + count + 2, layered=True)
+    sc.__init__(sc.name, gs.SEEDS["clu_full_occupancy"], lock + count + 2, layered=True)
     rng = sc.rng
     gs.configure_at_lock(sc, pairs, lock)
     sc.mark(lock)

@@ -1,7 +1,15 @@
 #!/usr/bin/env python3
 """sandflat-jf scenario generator
 
-Usage: gen_scenario.py --scenario NAME [--seed N] [--out FILE] [--crossings K]
+Usage: gen_scenario.py --scenario NAME [--seed N] [--out FILE] [--crossings K] [--compare-unsplit]
+
+The scenarios below set towers and lane faults per sector column. The file
+gets two layers whose towers sum to each column's tower (a saturated tower
+keeps 0x3FF in one layer, a bad bit goes to either layer or both) and each
+lane fault on both lanes of its column, so the jet path sees what the
+scenario set. --compare-unsplit runs the model on the file and on one with
+every tower whole in the EM layer, and fails unless every jet frame is the
+same. The cluster scenarios of gen_cluster.py set both layers themselves.
 
 Scenarios and their named seeds:
 
