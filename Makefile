@@ -53,16 +53,22 @@ lint: $(addprefix lint-,$(LINT_BUILDS)) lint-format
 
 # Formatting
 # Every RTL and checker file must be as Verible formats it with its default
-# settings, which the project keeps, so no flags file is needed.
+# settings, which the project keeps, so no flags file is needed. A file is
+# compared with the formatter's output, because its verify option passes a
+# file that it cannot parse.
 FORMAT_FILES := $(sort $(shell find rtl -name '*.v' -o -name '*.sv'))
 
 lint-format:
 	@test -n "$(FORMAT_FILES)" || { echo "lint: no RTL files to check the format of"; exit 1; }
 	@command -v verible-verilog-format > /dev/null || { echo "lint: verible-verilog-format is not on PATH"; exit 1; }
+	@mkdir -p $(BUILD)/lint
 	@status=0; \
 	for file in $(FORMAT_FILES); do \
-		verible-verilog-format --verify "$$file" > /dev/null 2>&1 \
-			|| { echo "lint: $$file is not formatted (verible-verilog-format --inplace $$file)"; status=1; }; \
+		if ! verible-verilog-format --failsafe_success=false "$$file" > $(BUILD)/lint/format.v 2> $(BUILD)/lint/format.log; then \
+			cat $(BUILD)/lint/format.log; echo "lint: the formatter cannot read $$file"; status=1; \
+		elif ! cmp -s $(BUILD)/lint/format.v "$$file"; then \
+			echo "lint: $$file is not formatted (verible-verilog-format --inplace $$file)"; status=1; \
+		fi; \
 	done; \
 	test $$status -eq 0 && echo "lint: $(words $(FORMAT_FILES)) RTL and checker files formatted"; \
 	exit $$status

@@ -1,6 +1,14 @@
 // Control and status registers
 `include "sfj_defs.vh"
 
+// Waive the unused APB4 protection port
+// PPROT carries no meaning for this block. The formatter cannot parse a
+// pragma inside the port list, so the waiver spans the module.
+// verilog_format: off
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-port"
+// verilog_format: on
+
 module sfj_csr (
     input  wire                                   clk,
     input  wire                                   rst_n,
@@ -10,11 +18,7 @@ module sfj_csr (
     input  wire [            `SFJ_APB_ADDR_W-1:0] s_apb_paddr,
     input  wire [                           31:0] s_apb_pwdata,
     input  wire [                            3:0] s_apb_pstrb,
-    // PPROT is part of the APB4 port but carries no meaning for this block
-    `pragma diagnostic push
-    `pragma diagnostic ignore="-Wunused-port"
     input  wire [                            2:0] s_apb_pprot,
-    `pragma diagnostic pop
     output wire                                   s_apb_pready,
     output wire [                           31:0] s_apb_prdata,
     output wire                                   s_apb_pslverr,
@@ -93,7 +97,7 @@ module sfj_csr (
   // The shadow registers decode their own copy of the address, marked keep,
   // because the one copy fanned out to every select and read term of the
   // block and its read path missed the clock in the whole instance.
-  (* keep *)reg [WORD_ADDR_W-1:0] cfg_addr_reg;
+  (* keep *) reg [WORD_ADDR_W-1:0] cfg_addr_reg;
   reg access_write_reg;
   reg [31:0] wdata_reg;
   reg [3:0] wstrb_reg;
@@ -409,3 +413,7 @@ module sfj_csr (
   assign m_orbit_len   = orbit_len_reg;
 
 endmodule
+
+// verilog_format: off
+`pragma diagnostic pop
+// verilog_format: on

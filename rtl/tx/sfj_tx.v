@@ -1,6 +1,14 @@
 // Output frame
 `include "sfj_defs.vh"
 
+// Waive the unused crossing number of the missing HT
+// Only the bound checker reads it. The formatter cannot parse a pragma
+// inside the port list, so the waiver spans the module.
+// verilog_format: off
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-port"
+// verilog_format: on
+
 module sfj_tx (
     input  wire                                        clk,
     input  wire                                        rst_n,
@@ -15,11 +23,7 @@ module sfj_tx (
     input  wire [                      `SFJ_LANES-1:0] s_flags_crc,
     input  wire [        `SFJ_SIZES*`SFJ_JET_ET_W-1:0] s_cfg_sum_thr,
     input  wire [     `SFJ_CNT_THRS*`SFJ_JET_ET_W-1:0] s_cfg_cnt_thr,
-    // The crossing number of the missing HT is read only by the bound checker
-    `pragma diagnostic push
-    `pragma diagnostic ignore="-Wunused-port"
     input  wire [                     `SFJ_XNUM_W-1:0] s_mht_xnum,
-    `pragma diagnostic pop
     input  wire [           `SFJ_SIZES*`SFJ_MHT_W-1:0] s_mht_x,
     input  wire [           `SFJ_SIZES*`SFJ_MHT_W-1:0] s_mht_y,
     input  wire [                      `SFJ_SIZES-1:0] s_mht_sat,
@@ -311,9 +315,9 @@ module sfj_tx (
     mht_x_beat = {OW{1'b0}};
     mht_y_beat = {OW{1'b0}};
     for (size = 0; size < NS; size = size + 1) begin
-      mht_x_beat[size*LANE_W+:MHT_W] = s_mht_x[size*MHT_W+:MHT_W];
+      mht_x_beat[size*LANE_W+:MHT_W]   = s_mht_x[size*MHT_W+:MHT_W];
       mht_x_beat[size*LANE_W+LANE_W-1] = s_mht_sat[size];
-      mht_y_beat[size*LANE_W+:MHT_W] = s_mht_y[size*MHT_W+:MHT_W];
+      mht_y_beat[size*LANE_W+:MHT_W]   = s_mht_y[size*MHT_W+:MHT_W];
     end
   end
 
@@ -371,3 +375,7 @@ module sfj_tx (
   assign m_out_spy_slot = frame_tok_reg[`SFJ_TOK_SPY_SLOT];
 
 endmodule
+
+// verilog_format: off
+`pragma diagnostic pop
+// verilog_format: on
