@@ -9,3 +9,4 @@ rtl/chk/sfj_mht_cov.sv
 rtl/chk/sfj_ttc_cov.sv
 rtl/chk/sfj_lbuf_cov.sv
 rtl/chk/sfj_csr_cov.sv
+rtl/chk/sfj_clu_tx_cov.sv

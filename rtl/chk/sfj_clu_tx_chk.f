@@ -1,0 +1,2 @@
++incdir+rtl
+rtl/chk/sfj_clu_tx_chk.sv
