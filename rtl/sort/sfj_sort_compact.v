@@ -49,7 +49,7 @@ module sfj_sort_compact #(
     if (ET_LSB + ET_W != REC_W) begin : g_record_check
       sfj_sort_compact_needs_et_on_top u_record_mismatch ();
     end
-    if ((CORE % CORE_COLS != 0) || (CORE != (1 << LEVELS))) begin : g_group_check
+    if ((CORE % CORE_COLS != 0) || ((CORE & (CORE - 1)) != 0)) begin : g_group_check
       sfj_sort_compact_needs_whole_rows_power_of_two u_group_mismatch ();
     end
     if (BOUND > SLOTS) begin : g_bound_check
