@@ -4,42 +4,57 @@
 module sort_compact_fv #(
     parameter int SIZE_CHECKED = 0,
     parameter int OFFSET = 0,
-    parameter int STRIDE = 5
+    parameter int STRIDE = 5,
+    parameter int LISTS = `SFJ_SIZES,
+    parameter int BOUND = `SFJ_JET_BOUND,
+    parameter int REC_W = `SFJ_CS_W,
+    parameter int ET_LSB = `SFJ_CS_W - `SFJ_SUM_W
 ) (
-    input logic                                             clk,
-    input logic                                             rst_n,
-    input logic [                           `SFJ_TOK_W-1:0] s_tok,
-    input logic [           `SFJ_SIZES*`SFJ_GROUP_CORE-1:0] s_cand,
-    input logic [`SFJ_SIZES*`SFJ_GROUP_CORE*`SFJ_SUM_W-1:0] s_sum,
-    input logic [           `SFJ_SIZES*`SFJ_GROUP_CORE-1:0] s_hsat,
-    input logic [           `SFJ_SIZES*`SFJ_GROUP_CORE-1:0] s_hbad
+    input logic                                                             clk,
+    input logic                                                             rst_n,
+    input logic [                                           `SFJ_TOK_W-1:0] s_tok,
+    input logic [                                LISTS*`SFJ_GROUP_CORE-1:0] s_cand,
+    input logic [LISTS*`SFJ_GROUP_CORE*(REC_W-3-`SFJ_COL_W-`SFJ_ROW_W)-1:0] s_sum,
+    input logic [                                LISTS*`SFJ_GROUP_CORE-1:0] s_hsat,
+    input logic [                                LISTS*`SFJ_GROUP_CORE-1:0] s_hbad
 );
 
-  localparam int SIZES = `SFJ_SIZES;
+  localparam int SIZES = LISTS;
   localparam int CORE = `SFJ_GROUP_CORE;
   localparam int CORE_COLS = `SFJ_CORE_COLS;
   localparam int SLOTS = `SFJ_SLOTS;
-  localparam int CS_W = `SFJ_CS_W;
-  localparam int SUM_W = `SFJ_SUM_W;
+  localparam int CS_W = REC_W;
+  localparam int SUM_W = REC_W - 3 - `SFJ_COL_W - `SFJ_ROW_W;
+  localparam int ROW_LSB = ET_LSB - `SFJ_ROW_W;
+  localparam int COL_LSB = ROW_LSB - `SFJ_COL_W;
+  localparam int FLAG_W = COL_LSB - 3;
 
   logic [SIZES*SLOTS*CS_W-1:0] m_slot;
   logic [      `SFJ_TOK_W-1:0] m_tok;
 
-  // Leave twelve positions of one size free
+  // Leave BOUND positions of one list free
   // Positions OFFSET, OFFSET + STRIDE and so on take any candidate bits, and
-  // the other positions and sizes are held at zero. This bounds a group at
-  // 12 candidates without a counting assumption, which the solver cannot
+  // the other positions and lists are held at zero. This bounds a group at
+  // BOUND candidates without a counting assumption, which the solver cannot
   // close over all 64 positions.
-  logic [SIZES*CORE-1:0] free_mask;
+  logic [      SIZES*CORE-1:0] free_mask;
 
   always_comb begin
     free_mask = '0;
-    for (int p = OFFSET; p < OFFSET + 12 * STRIDE; p += STRIDE) free_mask[SIZE_CHECKED*CORE+p] = 1'b1;
+    for (int p = OFFSET; p < OFFSET + BOUND * STRIDE; p += STRIDE)
+    free_mask[SIZE_CHECKED*CORE+p] = 1'b1;
   end
 
   wire [SIZES*CORE-1:0] cand_in = s_cand & free_mask;
 
-  sfj_sort_compact dut (
+  sfj_sort_compact #(
+      .LISTS    (LISTS),
+      .POSITIONS(CORE),
+      .BOUND    (BOUND),
+      .REC_W    (REC_W),
+      .ET_LSB   (ET_LSB),
+      .ET_W     (REC_W - ET_LSB)
+  ) dut (
       .clk   (clk),
       .rst_n (rst_n),
       .s_tok (s_tok),
@@ -85,15 +100,20 @@ module sort_compact_fv #(
   wire warm_done = warm == 2'(LAG);
 
   // Build the expected record of a position
+  // The value of a position is the ET over the flags that sit between the
+  // bad bit and the column.
   function automatic logic [CS_W-1:0] expected_record(input int size, input int position);
-    logic [CS_W-1:0] record;
+    logic [ CS_W-1:0] record;
+    logic [SUM_W-1:0] value;
+    value = sum_qq[(size*CORE+position)*SUM_W+:SUM_W];
     record = '0;
-    record[`SFJ_CS_VALID] = 1'b1;
-    record[`SFJ_CS_SAT] = hsat_qq[size*CORE+position];
-    record[`SFJ_CS_BAD] = hbad_qq[size*CORE+position];
-    record[`SFJ_CS_COL] = 5'(`SFJ_CORE_FIRST + position % CORE_COLS);
-    record[`SFJ_CS_ROW] = 6'(group_qq * 4 + position / CORE_COLS);
-    record[`SFJ_CS_SUM] = sum_qq[(size*CORE+position)*SUM_W+:SUM_W];
+    record[0] = 1'b1;
+    record[1] = hsat_qq[size*CORE+position];
+    record[2] = hbad_qq[size*CORE+position];
+    for (int i = 0; i < FLAG_W; i++) record[3+i] = value[i];
+    record[COL_LSB+:`SFJ_COL_W]  = 5'(`SFJ_CORE_FIRST + position % CORE_COLS);
+    record[ROW_LSB+:`SFJ_ROW_W]  = 6'(group_qq * 4 + position / CORE_COLS);
+    record[ET_LSB+:SUM_W-FLAG_W] = value[SUM_W-1:FLAG_W];
     return record;
   endfunction
 
@@ -110,8 +130,8 @@ module sort_compact_fv #(
     // Find the position that each slot names
     for (genvar k = 0; k < SLOTS; k++) begin : g_slot
       wire [CS_W-1:0] record = slot[k*CS_W+:CS_W];
-      wire [5:0] row = record[`SFJ_CS_ROW];
-      wire [4:0] col = record[`SFJ_CS_COL];
+      wire [5:0] row = record[ROW_LSB+:`SFJ_ROW_W];
+      wire [4:0] col = record[COL_LSB+:`SFJ_COL_W];
       wire [4:0] core_col = col - 5'(`SFJ_CORE_FIRST);
       wire [5:0] position = {row[1:0], core_col[3:0]};
       assign slot_position[k*6+:6] = position;
@@ -120,14 +140,14 @@ module sort_compact_fv #(
 
       always_comb begin
         if (warm_done) begin
-          if (record[`SFJ_CS_VALID]) begin
+          if (record[0]) begin
             assert (slot_in_group[k] && cand[position] && (record == expected_record(s, position)));
           end else begin
             assert (record == '0);
           end
           if (k > 0) begin
-            if (record[`SFJ_CS_VALID]) begin
-              assert (slot[(k-1)*CS_W+`SFJ_CS_VALID]);
+            if (record[0]) begin
+              assert (slot[(k-1)*CS_W]);
               assert (slot_position[(k-1)*6+:6] < position);
             end
           end
@@ -142,7 +162,7 @@ module sort_compact_fv #(
       always_comb begin
         found = 1'b0;
         for (int k = 0; k < SLOTS; k++) begin
-          found |= slot[k*CS_W+`SFJ_CS_VALID] && (slot_position[k*6+:6] == 6'(p));
+          found |= slot[k*CS_W] && (slot_position[k*6+:6] == 6'(p));
         end
         if (warm_done && cand[p]) assert (found);
       end
