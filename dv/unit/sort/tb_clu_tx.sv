@@ -471,7 +471,8 @@ module tb_clu_tx;
         tok[`SFJ_TOK_XNUM] = xnum;
         ttc_tok = tok;
         if (slot == reset_at) begin
-          int length = 1 + rnd(4);
+          int length;
+          length  = 1 + rnd(4);
           ttc_tok = '0;
           rst_n   = 1'b0;
           resets++;
