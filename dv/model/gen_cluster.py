@@ -52,16 +52,14 @@ import tempfile
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-import check_chip  # noqa: E402
 import gen_scenario as gs  # noqa: E402
 import sfj_events  # noqa: E402
 import sfj_model  # noqa: E402
-from gen_scenario import (CLUSTER_REGISTERS, CTRL, EG_EM_ISO, EG_HAD_ISO, EG_HAD_VETO, EG_THR, NOISE_EM,  # noqa: E402
+from gen_scenario import (CTRL, EG_EM_ISO, EG_HAD_ISO, EG_HAD_VETO, EG_THR, NOISE_EM,  # noqa: E402
                           NOISE_HAD, NOISE_THR, ORBIT_LEN, ROI_THR, STATUS, SWAP_REQ, TAU_EM_ISO, TAU_THR)
-from sfj_events import COLUMNS, HAD_LANE0, ROWS  # noqa: E402
-
 from check_chip import EG, LIST_NAMES, TAU  # noqa: E402
 from check_chip import cluster_reference as reference  # noqa: E402
+from sfj_events import COLUMNS, HAD_LANE0, ROWS  # noqa: E402
 
 CORE_FIRST = 6
 CORE_LAST = 21
@@ -69,8 +67,6 @@ LIST_LENGTH = 12
 GROUP_ROWS = 4
 SATURATED = 0x3FF
 BAD = 1 << 10
-FIRST_BEAT = sfj_model.FIRST_BEAT
-RESET_THRESHOLDS = {addr: reset for addr, (_, reset) in CLUSTER_REGISTERS.items()}
 NAMES = {NOISE_EM: "NOISE_EM", NOISE_HAD: "NOISE_HAD", ROI_THR: "ROI_THR", EG_THR: "EG_THR",
          EG_HAD_VETO: "EG_HAD_VETO", EG_EM_ISO: "EG_EM_ISO", EG_HAD_ISO: "EG_HAD_ISO", TAU_THR: "TAU_THR",
          TAU_EM_ISO: "TAU_EM_ISO"}
@@ -1252,7 +1248,7 @@ SCENARIOS = {
     "clu_full_occupancy": (scenario_clu_full_occupancy, confirm_clu_full_occupancy),
 }
 SEEDS = {name: 100 + n for n, name in enumerate(SCENARIOS)}
-# The model's expected frames are compared with the reference in every crossing of these
+# Crossings compared frame by frame with the reference; a longer run is sampled evenly
 FULL_COMPARE_LIMIT = 2000
 
 
