@@ -4,19 +4,25 @@ Microarchitecture
 The block is one synchronous pipeline on ``clk`` with the synchronous
 active-low reset ``rst_n``. Every stage moves one row group per clock and
 never stalls. A crossing occupies 12 consecutive clocks at every stage: ten
-row groups and two flush slots. This page describes how the units connect
-inside ``sfj_top``. What is visible at the ports is specified in
-:doc:`interface`.
+row groups and two flush slots. The jet path and the cluster path share the
+receivers, the conditioning and the summed-area tables, and then run side by
+side until their transmitters send the jet frame and the cluster frame in
+the same clocks. This page describes how the units connect inside
+``sfj_top``. What is visible at the ports is specified in :doc:`interface`.
 
 Pipeline
 --------
 
 .. code-block:: text
 
+                           +-> clu_win -> clu_max -> clu_sort -> clu_tx -> clu out
+                           |                 |                      ^
+                           |                 +-- candidate counts --+
    lanes -> rx -> cond -> sat -> lbuf -> win -> lmax -> compact -> pu -> cal -> merge -> tx -> out
                    |                                              ^          |           ^
                    +-------------- pu density (cond tap) ---------+          +-> mht ----+
                                                                              +-> tx sums and counts
+   rx lane flags -> tx, clu_tx, csr (counters, spy trigger)
    orbit -> ttc (phase, crossing, tokens, swap, latency)
    APB  <-> csr (registers, shadow configuration, counters, spy, playback)
 
@@ -46,8 +52,10 @@ The look-ahead stages rewrite ``gvalid`` and ``group``. Up to sat, slot j
 carries group j (slots 0 to 9). lbuf and win carry window group g in slot
 g+2 (slots 1 to 11, window groups -1 to 9), as a 4-bit number modulo 16
 with ``4'hF`` for -1, and slot 0 has ``gvalid`` low. Window group g
-holds centre rows 4g+2 to 4g+5. lmax and every later stage carry row group
-j in slot j+2 (slots 2 to 11). A group never moves into a slot of another crossing.
+holds centre rows 4g+2 to 4g+5. lmax and every later stage of the jet path
+carry row group j in slot j+2 (slots 2 to 11). clu_win, clu_max and
+clu_sort carry anchor group j, the anchors of rows 4j to 4j+3, in slot j+1
+(slots 1 to 10). A group never moves into a slot of another crossing.
 
 Units load their active configuration from the shadow copy of ``sfj_csr``
 when they hold a token with ``valid``, ``first`` and ``swap`` set.
@@ -70,28 +78,45 @@ is at the pins (for crossing 0 that is the clock of the orbit marker). The
 nominal trailer is at P+11. The table gives the clock in which each unit's
 output register holds slot s of crossing n.
 
-=============== ======== ================ =====================================
-Unit            Clocks   Slot s at        Group carried
-=============== ======== ================ =====================================
-ttc token       n/a      P+9+s            none (rx adds the data)
-rx              3        P+10+s           s
-cond            1        P+11+s           s
-sat             4        P+15+s           s
-lbuf            1        P+16+s           window group s-2
-win             2        P+18+s           window group s-2
-lmax            2        P+20+s           s-2
-sort.compact    3        P+23+s           s-2
-pu (subtract)   2        P+25+s           s-2
-cal             4        P+29+s           s-2
-sort.merge      9 + 2    P+40+s           s-2 (list after the last odd group)
-mht             14       result at P+54   all ten groups of the crossing
-tx              n/a      beat b at P+50+b
-=============== ======== ================ =====================================
+================= ======== ================ =====================================
+Unit              Clocks   Slot s at        Group carried
+================= ======== ================ =====================================
+ttc token         n/a      P+9+s            none (rx adds the data)
+rx                3        P+10+s           s
+cond              1        P+11+s           s
+sat               4        P+15+s           s
+lbuf              1        P+16+s           window group s-2
+win               2        P+18+s           window group s-2
+lmax              2        P+20+s           s-2
+sort.compact      3        P+23+s           s-2
+pu (subtract)     2        P+25+s           s-2
+cal               4        P+29+s           s-2
+sort.merge        9 + 2    P+40+s           s-2 (list after the last odd group)
+mht               14       result at P+54   all ten groups of the crossing
+tx                n/a      beat b at P+50+b
+clu_win           3        P+18+s           anchor group s-1
+clu_max           2        P+20+s           anchor group s-1
+clu_sort.compact  3        P+23+s           anchor group s-1
+clu_sort.merge    9 + 2    P+34+s           anchor group s-1 (list after the
+                                            last odd group)
+clu_tx token      6        P+40+s           none (valid and slot only)
+clu_tx            n/a      beat b at P+50+b
+================= ======== ================ =====================================
 
 The last group reaches the merged list at P+51 (40 clocks after the nominal
 trailer). tx presents beat 0 at P+50 and reads the lists for beat 2 at
 P+52, so the latency is 39 clocks (``SFJ_LATENCY``). The stage depths are
-the defines ``SFJ_LAT_*`` in ``sfj_defs.vh``.
+the defines ``SFJ_LAT_*`` in ``sfj_defs.vh``. The cluster stages are
+``SFJ_LAT_CLU_WIN`` (3), ``SFJ_LAT_CLU_MAX`` (2) and ``SFJ_LAT_CLU_SORT``,
+which is ``SFJ_LAT_COMPACT + SFJ_LAT_BITONIC + SFJ_LAT_MERGE`` (14).
+
+The last anchor group reaches the cluster list at P+44, seven clocks before
+the jet list. clu_tx delays the valid bit and slot of the cluster list token
+by 6 clocks, so that its delayed token is in the clock of the jet merge
+token, and it arms its frame from slot 8 of that token as tx does. Both
+frames therefore present beat 0 at P+50 in every crossing. Every token
+stage of both paths is reset, so after a reset the delayed token equals the
+jet merge token in every clock and the frames start together again.
 
 The running merge takes the groups in pairs (2k, 2k+1), so its list changes
 once every two clocks. Group 2k leaves the sorter and is held for a clock.
@@ -104,14 +129,69 @@ already in the list wins a tie against both groups, and group 2k wins a tie
 against group 2k+1. The list after group 2k+1 is thus ready at P+40+s of
 its slot, the clock it would reach with one group a clock, and while group
 2k passes the list still holds the one after group 2k-1 (empty while group
-0 passes). Only the list after group 9 leaves the block.
+0 passes). Only the list after group 9 leaves the block. The cluster merge
+works in the same way on anchor groups, with the list after group 2k+1
+ready at P+34+s of its slot.
 
-rx also presents the raw aligned stream on its spy port: beat k of crossing
-n (header k = 0, data 1 to 10, trailer 11) at P+9+k. The per-crossing lane
-error flags leave rx with ``m_flags_valid`` high for one clock at P+21,
-with the crossing number. During playback the register block drives beat k
-of the replayed crossing on ``m_play_data`` with ``m_play_valid`` high in
-P+8+k, and the receivers take it in place of every deskewed lane word.
+rx also presents the raw aligned stream of all 56 lanes on its spy port
+(2,688 bits, lane i at bits 48i+47:48i): beat k of crossing n (header
+k = 0, data 1 to 10, trailer 11) at P+9+k. The per-crossing lane error flags
+leave rx with ``m_flags_valid`` high for one clock at P+21, with the
+crossing number. During playback the register block drives beat k of the
+replayed crossing on ``m_play_data`` with ``m_play_valid`` high in P+8+k,
+and the receivers take it in place of every deskewed lane word.
+
+Lane flags
+~~~~~~~~~~
+
+Each of the 56 lanes has its own receiver, and ``m_flags_miss``,
+``m_flags_mism`` and ``m_flags_crc`` carry one bit a lane: bit i is EM lane
+i for i below 28 and the hadronic lane of column i-28 above it. tx and
+clu_tx each write the flags and the crossing number into a ring of four
+entries at P+21 and read the oldest entry at the frame start (P+49). Both
+place EM lane i in bit i and hadronic lane i in bit 32+i of lanes 1 to 3 of
+beat 0. For the suspect reach each transmitter ORs the three kinds and the
+two lanes of a column into one column error. tx marks a jet of size s at
+column x when any column from x-h-2 to x+h+2 has an error, and clu_tx marks
+a cluster at anchor column x when any column from x-1 to x+2 has one. The
+register block counts the three kinds in 168 counters and triggers the spy
+on any flag of the 56 lanes.
+
+Conditioning
+~~~~~~~~~~~~
+
+cond takes the EM tower of a position from lane c and the hadronic tower
+from lane 28+c, and conditions both in one clock. The 11-bit sum e + h
+feeds the noise comparison with ``NOISE_THR`` and the three seed
+comparisons side by side, unclamped. The clamp to 1023 runs beside them and
+feeds only the ET register. Every threshold is at most 1023, so a
+comparison of the sum equals one of the clamped ET. The layer noise cuts
+compare e with ``NOISE_EM`` and h with ``NOISE_HAD`` beside the addition,
+so the cluster path adds no depth to the clock. The jet tower is saturated
+when the sum is 1023 or more, which covers a layer at 1023. The layer
+saturated flags test the raw layer ET, and every flag is gated by the mask
+alone.
+
+Each comparison is made against the active set and against the shadow
+inputs, and the result is chosen after the comparisons. Slot 0 of a
+swapping crossing is conditioned in the clock that loads the active set,
+so it takes the shadow set straight from the inputs, and the late token
+stays off the compares.
+
+Layer tables
+~~~~~~~~~~~~
+
+sat builds two more summed-area tables, of the conditioned EM and hadronic
+ET, with the adders of the jet table (``sfj_sat_table``). The first clock
+sums down the four rows of the group, the next two run the prefix across
+the 28 columns two spans a clock, and the fourth adds the last span and the
+rows above the group. The running sum restarts at group 0 with the jet
+table. The layer tables are held modulo 2^14 (``SFJ_CLU_SUM_W``), which is
+exact for every difference read later, because a 4 by 4 window sums to at
+most 16 x 1023 = 16,368. The four layer flags (EM and hadronic saturated
+and bad, 112 bits each) pass through sat's four registers beside the
+central ET and seed bits, so they leave with the table rows of their group
+at P+15+s.
 
 Window groups
 ~~~~~~~~~~~~~
@@ -174,6 +254,140 @@ still use the old tables, and no crossing mixes two table sets. The shadow
 tables are sampled in P+42 of the swapping crossing, while
 ``STATUS.SWAP_BUSY`` refuses shadow writes.
 
+Cluster sums
+~~~~~~~~~~~~
+
+clu_win keeps the arriving group of both layer tables and the last two rows
+of the group before it, over columns 4 to 23 (3,360 bits), with the flags
+of the columns that a core or a window reaches. It decides anchor group j
+in the clock in which table group j+1 arrives in the next slot of the same
+crossing (P+16+j), and group 9 in the first flush slot, because it needs no
+row past row 39. The decision then uses table rows 4j-2 to 4j+5. Rows above row 0
+read zero and rows 40 and 41 repeat row 39, so every difference that
+reaches past the crossing is zero. The towers of rows outside 0 to 39 thus
+read as zero, and their flags are cleared.
+
+Each stage subtracts rows or columns of the stage before. A difference is
+kept only in the bits of the largest sum it can give, because modulo that
+width it is still exact.
+
+========== ========== =============================================================
+Stage      Clock      Registers
+========== ========== =============================================================
+1          P+17+j     One-row EM strips of rows 4j to 4j+4 (11 bits), two-row strips
+                      of both layers for anchor rows 4j-1 to 4j+4 (12 bits), four-row
+                      strips of both layers for anchor rows 4j to 4j+3 (14 bits), and
+                      the core and window flags of the 64 core anchors
+2          P+18+j     E2 and H2 of anchor rows 4j-1 to 4j+4 and columns 5 to 22
+                      (108 anchors), the 4 by 4 sums of both layers of the core
+                      anchors, the EM sums of two towers across a row (rows 4j to
+                      4j+4) and down a column (columns 6 to 22)
+3          P+19+j     R of the 108 anchors, and for the core anchors H2, Ei and Hi
+                      (window sum minus core sum) and Ec
+========== ========== =============================================================
+
+Stage 3 picks Ec from all six comparisons of the four pairs at once, so its
+clock holds one comparison and a four-way select. The core EM saturated,
+core saturated and window bad flags are formed from the held flag rows in
+stage 1 and delayed beside the sums.
+
+RoI decision
+~~~~~~~~~~~~
+
+clu_max decides anchor group j in the clock in which it arrives (P+19+j)
+and registers the inputs of the lists a clock later. It loads its active
+thresholds from a token with ``valid``, ``first`` and ``swap`` set, which
+is slot 0 of the swapping crossing at P+18, ahead of anchor group 0.
+
+In the first clock every pair of neighbouring anchors in the span that
+holds a core anchor is compared once, 314 subtractions of R, and each
+anchor reads the borrows of its eight pairs. An earlier neighbour (west,
+north-west, north or north-east) must leave a borrow, that is a smaller R,
+and a later neighbour must leave none. At group 0 the pairs that reach row
+-1 pass, and at group 9 those that reach row 40, by the group number.
+Anchors of columns 5 and 22 always exist. Beside the decision the same
+clock compares R with ``ROI_THR``, Ec with ``EG_THR``, H2 with
+``EG_HAD_VETO``, Ei and Hi with the isolation thresholds, and adds
+Tc = Ec + H2.
+
+In the second clock Tc is compared with ``TAU_THR``, the e/γ and τ
+selections are ANDed with the registered RoI bit, and the unit registers
+the candidate bits, the ET (Ec for e/γ, Tc for τ), the isolated and
+saturated bits of each list and the window-bad bit of each anchor. Every
+comparison in clu_win and clu_max is the borrow of one subtraction.
+
+Cluster lists
+~~~~~~~~~~~~~
+
+``sfj_clu_sort`` is the jet path's compactor and merge with other
+parameters. Its compactor builds the cluster record (``SFJ_CR_*``) from a
+value of 14 bits a position, the ET over the isolated bit, and writes the
+ET in bits 27:15 and the isolated bit in bit 3. The window-bad bit of an
+anchor goes to both lists.
+
+============= =================== =================== ==========================
+Parameter     Jet compactor       Jet merge           Cluster compactor, merge
+============= =================== =================== ==========================
+``LISTS``     3                   3                   2
+``POSITIONS`` 64                  n/a                 64
+``BOUND``     12                  n/a                 16
+``REC_W``     31 (``SFJ_CS_W``)   28 (``SFJ_JET_W``)  28 (``SFJ_CR_W``)
+``ET_LSB``    14                  14                  15
+``ET_W``      17                  14                  13
+============= =================== =================== ==========================
+
+The compactor's 16 slots and its rank match are the same for both bounds.
+``BOUND`` sets only an elaboration check that it is at most 16, and the
+bound checkers hold a group to ``BOUND`` candidates. The sorter is the same
+network of 16 on {valid, ET, inverted slot}, and its last levels keep the
+best 12, so the four clusters that a full group drops are its four lowest
+and cannot reach the list. The running merge keys on {valid, ET}, keeps
+the older entry on a tie and restarts at group 0, as for the jets. Slot
+order is raster order, so equal ET goes to the lower row and then the lower
+column.
+
+Cluster frame
+~~~~~~~~~~~~~
+
+clu_tx builds the cluster frame in the clocks of the jet frame. Its token
+delay is computed at elaboration from the stage defines, each name below
+standing for its ``SFJ_LAT_`` define:
+
+.. code-block:: text
+
+   DELAY = (LBUF + WIN + LMAX + COMPACT + PU + CAL + BITONIC + MERGE)
+         - (LBUF + WIN + LMAX + CLU_SORT)
+         = 25 - 19 = 6
+
+The second term takes clu_win and clu_max together as deep as lbuf, win
+and lmax together. That holds today, because ``SFJ_LAT_CLU_WIN`` +
+``SFJ_LAT_CLU_MAX`` = 5 = ``SFJ_LAT_LBUF`` + ``SFJ_LAT_WIN`` +
+``SFJ_LAT_LMAX``. The expression does not read the two cluster defines, so
+a change to either must keep that sum, or the delay must be changed with
+it. An elaboration check stops a delay outside 1 to 9, which the list copy
+below cannot cover.
+
+============== =============== =============================================
+Input          Taken           Used
+============== =============== =============================================
+Lane flags     P+21, ring of 4 Beat 0 and the suspect reach, read at P+49
+Candidates     P+20+s          Four 8-bit totals that restart at group 0,
+                               and a ring of 4 that takes them after group 9
+                               (P+31)
+Lists          P+45 (slot 11)  Copy read for beats 2 to 5 in P+51 to P+54
+============== =============== =============================================
+
+The counts come from the clu_max output, one tree of adders a list for the
+candidates and one for the isolated candidates. The count ring is read with
+the flag ring's read pointer at the frame start, so beat 1 of a crossing
+carries its own counts. The lists are copied with the list token of slot
+11, because the merge list empties when the next crossing's group 0 passes
+(P+47), and the next copy is taken at P+57. The words of the copy are
+formatted as the cluster word of :doc:`interface`, with the suspect bit
+from the record's bad bit and the reach register. The CRC is updated from
+the beat on the pins with the parity rows of ``0xEDB88320``, which a
+function computes at elaboration, as in tx.
+
 APB timing
 ----------
 
@@ -208,6 +422,10 @@ bits in every clock in the same way, and ``SPY_CTRL`` and ``SPY_PLAY``
 change only when a write completes. Every block decodes the full address
 and returns zero for a word it does not map, so a refused read is zero
 without a gate, and the refusal decode stays out of the read data path.
+The counter block splits the address copy into one-hot lines for the kind,
+the upper two and the lower four bits of the lane, and selects each of the
+168 lane counters with an AND of one line of each, which keeps the load on
+the address copy small.
 
 The shadow registers, ``SPY_CTRL``, ``SPY_PLAY`` and the spy commands
 register their write selects from the decode of the decision clock. The
@@ -258,16 +476,25 @@ sector columns 0 to 27 sits at element ``k*28 + c``. Window vectors hold
 columns 4 to 23 at element ``k*20 + (c-4)``, and candidate vectors hold the
 core columns 6 to 21 at element ``k*16 + (c-6)``. Buses that cover the three
 sizes place size s (0 for 5x5, 1 for 7x7, 2 for 9x9) in the most
-significant position, at element ``s*N + i``.
+significant position, at element ``s*N + i``. Cluster vectors hold the 64
+core anchors of a group at element ``k*16 + (x-6)``, with k the anchor row
+in the group, and buses that cover both lists place list l (0 for e/γ, 1
+for τ) in the most significant position, at element ``l*64 + p``. The R
+vector of clu_win holds anchor rows 4j-1 to 4j+4 and columns 5 to 22 at
+element ``k*18 + (x-5)``, row k being anchor row 4j-1+k.
 
 ============== ==================================================================
 Unit           Data out
 ============== ==================================================================
-rx             aligned beat (1,344 bits); data beats of a zeroed lane are zero
+rx             aligned beat (2,688 bits), in which data beats of a zeroed lane are
+               zero, and the flags of the 56 lanes
 cond           conditioned ET (112 x 10), saturated and bad flags (112 each),
-               central ET of columns 4 to 23 (80 x 10), seed-pass bits (3 x 80)
+               central ET of columns 4 to 23 (80 x 10), seed-pass bits (3 x 80),
+               EM and hadronic ET (112 x 10 each), EM and hadronic saturated and
+               bad flags (112 each)
 sat            ET table rows (112 x 17), saturated and bad counts (112 x 7 each),
-               central ET and seed bits passed through
+               EM and hadronic table rows (112 x 14 each), central ET, seed bits
+               and the four layer flags passed through
 lbuf           per size and centre row, the bottom and top table rows (3 x 4 x 28
                of each table), central ET and seed bits of the window group
 win            window sums (3 x 80 x 17), has-saturated and has-bad (3 x 80),
@@ -280,6 +507,15 @@ sort.merge     running top 12 per size, best first, after each odd group
 mht            per size MHTx and MHTy (3 x 33, two's complement), saturated flag
                (3), crossing number of the held result
 tx             output frame
+clu_win        R of 108 anchors (108 x 13), and for the 64 core anchors H2 (12),
+               Ei and Hi (14 each), Ec (11), core EM saturated, core saturated and
+               window bad
+clu_max        per list and core anchor (2 x 64) the candidate bit, ET (13),
+               isolated and saturated bits, and the window-bad bit of each anchor
+               (64)
+clu_sort       16 slots per list after the compactor (``SFJ_CR_*`` record), and
+               the running top 12 per list, best first, after each odd group
+clu_tx         cluster frame, and its beat number for the bound checker
 ============== ==================================================================
 
 The bottom row selected by lbuf for size s and centre row c is
@@ -331,15 +567,33 @@ crossing, so the differences read a second copy, which takes the first
 when slot 0 reaches the differences and holds it from P+22.
 
 The compactor takes candidate bits only in a clock whose token carries a
-group. Candidates that lmax still holds from before a reset are dropped in
-this way, so every valid slot leaves with a group token.
+group. Candidates that lmax or clu_max still holds from before a reset are
+dropped in this way, so every valid slot leaves with a group token.
 
 Storage
 -------
 
-Deskew buffers, the line buffer, the lmax row buffer and the active
-configuration copies are flops. Only the spy memories exceed 4,096 bits and
-sit behind the RAM wrapper.
+Deskew buffers, the line buffer, the lmax row buffer, the rows held by
+clu_win, the flag and count rings and the active configuration copies are
+flops. Only the spy memories exceed 4,096 bits. They sit behind the RAM
+wrapper (``sfj_ram_sp``), which places one macro of 128 words of 64 bits
+for every 64-bit column, and use 96 of the 128 rows.
+
+============ ============ ======== ===============================================
+Memory       Row          Macros   Content of a row
+============ ============ ======== ===============================================
+Input spy    2,688 bits   42       Aligned beat of the 56 lanes
+Output spy   512 bits     8        Jet beat in bits 255:0, cluster beat in
+                                   bits 511:256
+============ ============ ======== ===============================================
+
+The 50 macros are placed one 64-bit column at a time. Each input macro has
+its own copy of the enable, write and address registers, because one
+register cannot drive the pins of every column within the clock. The output
+row is written with the valid and beat number of the jet frame, which equal
+those of the cluster frame. The input rows fill the 8 kB pages 1 to 6 of
+the register map and the output rows page 7, so the page alone keeps an
+input row below 96.
 
 Merger
 ------
