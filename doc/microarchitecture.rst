@@ -145,8 +145,8 @@ Lane flags
 ~~~~~~~~~~
 
 Each of the 56 lanes has its own receiver, and ``m_flags_miss``,
-``m_flags_mism`` and ``m_flags_crc`` carry one bit a lane: bit i is EM lane
-i for i below 28 and the hadronic lane of column i-28 above it. tx and
+``m_flags_mism`` and ``m_flags_crc`` carry one bit a lane. Bit i is EM
+lane i for i below 28 and the hadronic lane of column i-28 above it. tx and
 clu_tx each write the flags and the crossing number into a ring of four
 entries at P+21 and read the oldest entry at the frame start (P+49). Both
 place EM lane i in bit i and hadronic lane i in bit 32+i of lanes 1 to 3 of

@@ -1,22 +1,28 @@
 Unit tests
 ==========
 
-Three units have a testbench of their own: the lane receivers (``sfj_rx``),
-the local maxima (``sfj_lmax``) and the sort (``sfj_sort_compact`` and
-``sfj_sort_merge``). Each testbench drives its unit at the unit timing of
-:doc:`microarchitecture`, with the token beside the data, and compares every
-output clock with a reference written in the testbench from :doc:`interface`.
-The references are plain behavioural code and share nothing with the RTL.
+Six testbenches exercise units on their own: the lane receivers
+(``sfj_rx``), the local maxima (``sfj_lmax``), the sort
+(``sfj_sort_compact`` and ``sfj_sort_merge``), the cluster sums and RoI
+decision (``sfj_clu_win`` and ``sfj_clu_max``), the cluster sort
+(``sfj_clu_sort``) and the cluster frame (``sfj_clu_tx``). Each testbench
+drives its unit at the unit timing of :doc:`microarchitecture`, with the
+token beside the data, and compares every output clock with a reference
+written in the testbench from :doc:`interface`. The references are plain
+behavioural code and share nothing with the RTL. Two testbenches place a
+group in another slot than the block does, as listed under
+`Known limitations`_.
 
 Every testbench draws its stimulus from a generator of its own, seeded by
 ``+seed``, so that Verilator and the four-state simulator see the same
 stimulus. It prints its progress every 100 crossings (1,200 clocks for the
-receivers), prints counts of the stimulus and of each kind of error at the
-end, and ends with ``TEST PASSED <name>`` only when no check failed and at
-least the stated number of crossings and comparisons were made. Otherwise
-it ends with ``$error``. The first few differences of each kind are printed
-as ``ERROR:`` lines. A cycle watchdog ends a run that passes ``+max_clocks``
-(a default above the run length) with ``$error``.
+receivers, 500 crossings for the cluster frame), prints counts of the
+stimulus and of each kind of error at the end, and ends with
+``TEST PASSED <name>`` only when no check failed and every minimum of the
+table below was reached. Otherwise it ends with ``$error``. The first few
+differences of each kind are printed as ``ERROR:`` lines. A cycle watchdog
+ends a run that passes ``+max_clocks`` (a default above the run length)
+with ``$error``.
 
 .. list-table::
    :header-rows: 1
@@ -28,7 +34,8 @@ as ``ERROR:`` lines. A cycle watchdog ends a run that passes ``+max_clocks``
    * - ``dv/unit/rx/tb_rx.sv``
      - ``sfj_rx``
      - 400
-     - 300 crossings, 200,000 comparisons
+     - 300 crossings, 200,000 comparisons, 100 columns with one layer
+       zeroed and 100 with one layer's CRC bad
    * - ``dv/unit/lmax/tb_lmax.sv``
      - ``sfj_lmax``
      - 600
@@ -37,6 +44,19 @@ as ``ERROR:`` lines. A cycle watchdog ends a run that passes ``+max_clocks``
      - ``sfj_sort_compact``, ``sfj_sort_merge``
      - 800
      - 400 crossings, 200,000 comparisons
+   * - ``dv/unit/clu/tb_clu.sv``
+     - ``sfj_clu_win``, ``sfj_clu_max``
+     - 700
+     - 400 crossings, 1,000,000 comparisons, one group with 16 candidates
+   * - ``dv/unit/sort/tb_clu_sort.sv``
+     - ``sfj_clu_sort``
+     - 600
+     - 400 crossings, 100,000 comparisons, 200 list groups with 16
+       candidates, list neighbours of equal ET ordered by row and by column
+   * - ``dv/unit/sort/tb_clu_tx.sv``
+     - ``sfj_clu_tx``
+     - 2,000
+     - 1,000 whole frames, 20 frames cut by a reset
 
 Lane receivers
 --------------
@@ -63,7 +83,7 @@ testbench checks:
 * ``m_tok`` in every slot (P+10+s), and no valid token outside a crossing;
 * ``m_data`` for groups 0 to 9 on every lane, zero on a zeroed lane;
 * ``m_flags_valid`` high at P+21 only, with the crossing number and the
-  missing-header, crossing-mismatch and bad-CRC flags of all 28 lanes;
+  missing-header, crossing-mismatch and bad-CRC flags of all 56 lanes;
 * the spy tap at P+9+k (``m_spy_valid``, ``m_spy_beat`` = k and the raw word
   of every lane that entered a frame), and no spy beat outside a crossing.
 
@@ -78,6 +98,12 @@ phases 0 to 6 counts toward crossing mismatch even inside an earlier frame.
 Playback is not driven by this testbench: ``s_play_valid`` stays low and
 ``s_play_data`` zero. The top-level spy tests replay captured crossings
 through the receivers.
+
+Every one of the 56 lanes draws its skew and its fault on its own, so the
+EM and the hadronic lane of a column often fare differently. The testbench
+counts the columns in which exactly one of the two lanes entered a frame,
+and those in which both entered and only one failed its CRC, and it needs
+at least 100 of each to pass.
 
 Local maxima
 ------------
@@ -141,6 +167,162 @@ clocks after group 0. Beside a token
 without ``gvalid`` both units get random data, except that the candidate
 bits are zero, because the compactor's bound checker requires it.
 
+Cluster sums and RoI decision
+-----------------------------
+
+``sfj_clu_win`` and ``sfj_clu_max`` run chained as in the block. The
+testbench builds the towers of a crossing in both layers first, forms the
+two summed-area tables modulo 2^14 from them and sends table group j in
+slot j (0 to 9) with the four layer flags of the group, as sat does. It
+expects anchor group j in slot j+1 five clocks later
+(``SFJ_LAT_CLU_WIN`` + ``SFJ_LAT_CLU_MAX``). The kinds of crossing are:
+
+* showers over noise in either layer, with rare bad towers;
+* one to five lone towers, a quarter of them in rows 0, 1, 38 and 39 and a
+  third at 1023;
+* a flat block of equal towers in one layer, 2 to 10 towers each way;
+* the densest RoI pattern, a tower on every second row and column with ET
+  rising across the crossing;
+* showers at columns 5, 6, 7, 21, 22 and 23, half of them in rows 0 to 2
+  and 37 to 39;
+* showers in the core with every threshold set at, or one step past, the
+  quantity of one RoI;
+* showers in the core with a saturated tower at the centre or two rows
+  away, or a bad tower at the centre or two rows or columns away;
+* random ET and random flags in every tower;
+* every tower at 1022 or 1023 in both layers;
+* a single tower in one of the four positions of a 2 by 2 core.
+
+The first ten crossings take one kind each and the next four the 2 by 2
+positions, after which the kinds are drawn at random. A quarter of the
+crossings follow up to four idle clocks. In half of the crossings the flush
+slots and idle clocks carry random tables and flags, so a unit that reads
+them as rows fails. About a third of the crossings, and every crossing of
+the threshold kind, swap in new thresholds. Outside that kind each threshold
+is drawn low enough for clusters to pass in most swaps and over the whole
+width of its register in one in eight, and the e/γ hadronic veto stays open
+at 4095 in a quarter. The threshold inputs hold the loaded values through a
+swapping crossing and are random in every other clock, so a unit that loads
+them at the wrong time fails. After crossing 20 about one crossing in 60 is
+cut by a reset of three clocks at a random slot. It is not counted, and the
+expected thresholds return to their reset values.
+
+The reference forms E2, H2, R, Ei, Hi, Ec and Tc of every anchor of columns
+5 to 22 as direct sums of the towers, with rows outside 0 to 39 as zero,
+and the saturated and bad flags over the core and the window. It decides
+each core anchor against its eight neighbours by brute force: only
+neighbours in rows 0 to 39 count, an earlier one must have a smaller R and
+a later one an R no greater. The e/γ and τ selection and isolation follow
+:doc:`interface`. In every output clock the token is compared. With a group,
+every core anchor is compared in both lists: the candidate bit, the ET (Ec
+or Tc, at every anchor and not only at candidates), the isolated and
+saturated bits, and the window-bad bit. Without a group the candidate bits
+must be zero, and outside a crossing the token too. On the units' own
+output the testbench also checks that no group holds more than 16 anchors
+with a candidate and that no two such anchors are neighbours.
+
+Cluster sort
+------------
+
+``sfj_clu_sort`` gets anchor groups in slots 2 to 11, as the jet sort
+testbench sends row groups. For each group and list the candidate positions
+are random up to 16, empty, the densest legal pattern (every second anchor
+of anchor rows 0 and 2 of the group, 16 in all), 16 random positions, or
+the two ends of the vector and a few more. The first five crossings use one
+pattern throughout, and later groups draw it at random. The ET of a
+cluster is random (a quarter of them 0 to 3), equal within the group,
+between 0 and 2, or only 0 and 8191. In a sixth of the crossings every
+cluster takes one ET chosen for the crossing, and in another sixth that ET
+or one or two above it, so that many clusters of different groups tie. The
+isolated, saturated and bad bits are random. A fifth of the crossings
+follow one to four idle clocks. Beside a token without ``gvalid`` the unit
+gets random ET and flags with the candidate bits zero, because the
+compactor's bound checker requires it.
+
+The compactor's 16 slots are checked three clocks later
+(``SFJ_LAT_COMPACT``) against the candidates in raster order, with every
+field of the cluster record (valid, saturated, bad, isolated, column, row
+from the group and ET) and zero in every unused slot. The lists are checked
+14 clocks after each group (``SFJ_LAT_CLU_SORT``) against the best 12 of
+all clusters of the crossing up to the last odd group, found by repeated
+search (ET descending, then lower row, then lower column), with empty
+entries zero, and must be empty after group 0. The token is checked at
+both taps, and no valid token may leave the unit outside a crossing. The testbench
+counts the list neighbours with equal ET that are ordered by row and those
+ordered by column, and needs both.
+
+Cluster frame
+-------------
+
+``sfj_clu_tx`` is driven from a line of token registers that stands for
+the pipeline and is cleared in reset like every token stage. The TTC token
+enters it at P+9+s, and each input is taken from the tap at which the block
+presents it:
+
+========================= ============== ======================================
+Input                     Tap (clocks)   Clock in the block
+========================= ============== ======================================
+Candidates                11             P+20+s
+Lane flags (slot 0)       12             P+21
+Lists                     25             P+34+s
+Jet token of ``sfj_tx``   31             P+40+s
+========================= ============== ======================================
+
+The list tap adds ``SFJ_LAT_CLU_SORT`` to the candidate tap, and the jet
+tap adds ``SFJ_LAT_COMPACT``, ``SFJ_LAT_PU``, ``SFJ_LAT_CAL``,
+``SFJ_LAT_BITONIC`` and ``SFJ_LAT_MERGE``. Every input shows its
+crossing's data only in its own clocks and random values elsewhere, so a
+read in a wrong clock shows in the frame. The candidates of a group come
+with its token, the final lists with the list token of slot 11, and the
+flags with ``s_flags_valid`` at the flags tap.
+
+Each crossing has lane flags of at most one kind: none in a quarter of the
+crossings, and otherwise one EM lane, one hadronic lane or random lanes of
+the kind. Its candidates are none, 0 to 2, or 0 to 16 in every group and
+list, or 16 in a quarter of the groups and 0 to 5 in the others. A third of
+the ETs sit at one level of the crossing or one above, so that lists hold
+ties. The testbench forms the final lists itself (ET descending, then lower
+row, then lower column), the counts of e/γ, isolated e/γ, τ and isolated
+τ, and the whole expected frame: beat 0 with the flags of both layers, the
+counts, the list words with the suspect bit from the record's bad bit or
+any flag of either lane of columns x-1 to x+2, beats 6 to 10 zero, and the
+CRC-32 computed byte by byte.
+
+Crossings come back to back with consecutive crossing numbers, and one in
+ten is followed by a pause of up to four clocks. One crossing in twelve is
+cut by a reset of one to four clocks at a random slot, so that frames are
+cut at every beat, and the next crossing starts at slot 0 as after a lock.
+The testbench checks:
+
+* in every clock, that ``m_clu_valid``, ``m_clu_first`` and
+  ``m_clu_beat`` equal ``m_out_valid``, ``m_out_first`` and ``m_out_beat``
+  of an instance of ``sfj_tx`` fed from the jet token tap with zero data;
+* that every frame starts two clocks after slot 8 of the jet token on the
+  testbench's own token line, and that no beat leaves outside a frame;
+* every beat of a frame against the expected frame of that crossing.
+
+It counts whole frames and frames that a reset cut.
+
+Known limitations
+-----------------
+
+* ``tb_clu_sort`` and ``tb_clu_tx`` send anchor groups in slots 2 to 11,
+  the slots of the jet path. In the block ``sfj_clu_max`` sends them in
+  slots 1 to 10. The compactor, the merge and the counts of ``sfj_clu_tx``
+  read the group number and ``gvalid``, not the slot, and ``sfj_clu_tx``
+  takes the lists with the slot-11 token, which both timings give. The
+  slot timing of the cluster path inside the block is therefore not
+  exercised by these two testbenches.
+* ``tb_clu_tx`` places the candidates at a fixed tap of 11 clocks, the tap
+  of lmax. It does not follow ``SFJ_LAT_CLU_WIN`` or ``SFJ_LAT_CLU_MAX``,
+  so it cannot show the dependence of the token delay on those defines
+  that :doc:`microarchitecture` describes under "Cluster frame".
+* The frame clocks of ``tb_clu_tx`` are compared with ``sfj_tx`` of the
+  design. The frame start is also checked against the testbench's own
+  token line, which does not depend on the design.
+* ``tb_clu``, ``tb_clu_sort`` and ``tb_clu_tx`` are not listed in
+  ``dv/tests/tests.txt``, so ``make test`` does not run them.
+
 Running
 -------
 
@@ -158,19 +340,23 @@ with a random initial state:
 The four-state simulator compiles and runs in one step with the command
 that ``tools/tools.mk`` gives as ``SIM4_CMD``.
 
-Use ``tb_rx`` and ``tb_sort`` with their own lists in the same way. The
-testbenches take these plusargs:
+Use ``tb_rx``, ``tb_sort``, ``tb_clu``, ``tb_clu_sort`` and
+``tb_clu_tx`` with their own lists in the same way. The testbenches take
+these plusargs:
 
 ====================== =================================================
 Plusarg                Meaning
 ====================== =================================================
 ``+seed=N``            Seed of the stimulus (default 1)
 ``+test_name=NAME``    Name printed in the closing line (default
-                       ``unit_rx``, ``unit_lmax`` or ``unit_sort``)
+                       ``unit_`` and the unit: ``unit_rx``,
+                       ``unit_lmax``, ``unit_sort``, ``unit_clu``,
+                       ``unit_clu_sort`` or ``unit_clu_tx``)
 ``+crossings=N``       Crossings to run (the defaults are in the table
                        above)
 ``+max_clocks=N``      Watchdog limit in clocks
 ====================== =================================================
 
-To run them with ``make test``, list them in ``dv/tests/tests.txt`` as
-``unit_rx``, ``unit_lmax`` and ``unit_sort`` with their file lists.
+``make test`` runs ``unit_rx``, ``unit_lmax`` and ``unit_sort``, which
+``dv/tests/tests.txt`` lists with their file lists. The cluster testbenches
+are run by hand.
