@@ -64,10 +64,8 @@ module sfj_clu_tx (
   // the jet token are equal in every clock and the frames match.
   localparam integer JET_DEPTH = `SFJ_LAT_LBUF + `SFJ_LAT_WIN + `SFJ_LAT_LMAX +
       `SFJ_LAT_COMPACT + `SFJ_LAT_PU + `SFJ_LAT_CAL + `SFJ_LAT_BITONIC + `SFJ_LAT_MERGE;
-  // The cluster window and maximum stages are taken as deep as lbuf, win
-  // and lmax together, which puts anchor group j out of sfj_clu_max at P+22+j.
-  localparam integer CLUSTER_DEPTH = `SFJ_LAT_LBUF + `SFJ_LAT_WIN + `SFJ_LAT_LMAX +
-      `SFJ_LAT_CLU_SORT;
+  // Anchor group j leaves sfj_clu_max at P+21+j, in slot j+1.
+  localparam integer CLUSTER_DEPTH = `SFJ_LAT_CLU_WIN + `SFJ_LAT_CLU_MAX + `SFJ_LAT_CLU_SORT;
   localparam integer DELAY = JET_DEPTH - CLUSTER_DEPTH;
 
   // Beats of the frame
