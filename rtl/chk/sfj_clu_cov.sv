@@ -311,7 +311,8 @@ module sfj_clu_max_cov #(
         if (is_roi && p == 0) result[COL_FIRST] = 1'b1;
         if (is_roi && p == CORE_COLS - 1) result[COL_LAST] = 1'b1;
         if (is_roi && group == 0 && k == 0) result[ROW_FIRST] = 1'b1;
-        if (is_roi && group == GROUPS - 1 && k == ROWS - 1) result[ROW_LAST] = 1'b1;
+        if (is_roi && group == GROUPS - 1 && k == ROWS - 2 && span_sum(k + 2, p + 1) > 0)
+          result[ROW_LAST] = 1'b1;
         if (p == 0 && sum >= int'(roi_thr) && !beaten_inside && beaten_halo)
           result[HALO_LEFT] = 1'b1;
         if (p == CORE_COLS - 1 && sum >= int'(roi_thr) && !beaten_inside && beaten_halo)
@@ -408,7 +409,10 @@ module sfj_clu_max_cov #(
   c_roi_row_0 :
   cover property (@(posedge clk) disable iff (!rst_n) hits[ROW_FIRST]);
 
-  c_roi_row_39 :
+  // An anchor of row 39 never beats its earlier neighbour of row 38, whose
+  // core holds its own, so the last row of RoIs is row 38 with its core
+  // reaching into row 39
+  c_roi_row_38_edge :
   cover property (@(posedge clk) disable iff (!rst_n) hits[ROW_LAST]);
 
   c_halo_col_5_wins :

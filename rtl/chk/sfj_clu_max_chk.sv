@@ -176,6 +176,14 @@ module sfj_clu_max_chk #(
   a_at_most_16 :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) $countones(roi) <= BOUND);
 
+  // No RoI in row 39
+  // Its core is part of the core of its earlier neighbour in row 38, so
+  // sums formed from the tables never let it win.
+  a_no_roi_row_39 :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+      (roi_decided && (int'(roi_tok_reg[`SFJ_TOK_GROUP]) == GROUPS - 1)) |->
+      (roi[(ROWS-1)*CORE_COLS+:CORE_COLS] == '0));
+
   // Candidates of both lists are RoIs
   a_eg_is_roi :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
