@@ -354,29 +354,31 @@ module tb_clu;
     loaded[TAU_EM_ISO] = rnd(8) == 0 ? rnd(16384) : rnd(400);
   endtask
 
-  // Move thresholds onto the quantities of one RoI, at or one past them
-  // The RoI is found with the active thresholds, which the crossing then
-  // replaces, so the reference is formed again afterwards.
+  // Move thresholds onto the quantities of one RoI
+  // Every threshold meets its quantity exactly, except one drawn at random
+  // that misses it by one. The RoI is found with the active thresholds,
+  // which the crossing then replaces, so the reference is formed again
+  // afterwards.
   task automatic thresholds_at_edge();
     int count = 0;
     int pick;
+    int missed;
     for (int r = 0; r < ROWS; r++)
     for (int x = CORE_FIRST; x < CORE_FIRST + CORE_COLS; x++) if (ref_roi[r][x]) count++;
     if (count == 0) return;
     pick = rnd(count);
+    missed = rnd(THRESHOLDS + 1);
     for (int r = 0; r < ROWS; r++) begin
       for (int x = CORE_FIRST; x < CORE_FIRST + CORE_COLS; x++) begin
         if (!ref_roi[r][x]) continue;
         if (pick-- != 0) continue;
-        loaded[ROI_THR] = ref_r[r][x] + rnd(2);
-        loaded[EG_THR] = ref_ec[r][x] + rnd(2);
-        loaded[EG_HAD_VETO] = ref_h2[r][x] - ((ref_h2[r][x] > 0) ? rnd(2) : 0);
-        loaded[EG_EM_ISO] = ref_ei[r][x] - ((ref_ei[r][x] > 0) ? rnd(2) : 0);
-        loaded[EG_HAD_ISO] = ref_hi[r][x] - ((ref_hi[r][x] > 0) ? rnd(2) : 0);
-        loaded[TAU_THR] = ref_tc[r][x] + rnd(2);
-        loaded[TAU_EM_ISO] = ref_ei[r][x] - ((ref_ei[r][x] > 0) ? rnd(2) : 0);
-        // Keep the RoI itself in most crossings
-        if (rnd(3) != 0) loaded[ROI_THR] = ref_r[r][x];
+        loaded[ROI_THR] = ref_r[r][x] + (missed == ROI_THR);
+        loaded[EG_THR] = ref_ec[r][x] + (missed == EG_THR);
+        loaded[EG_HAD_VETO] = ref_h2[r][x] - (missed == EG_HAD_VETO && ref_h2[r][x] > 0);
+        loaded[EG_EM_ISO] = ref_ei[r][x] - (missed == EG_EM_ISO && ref_ei[r][x] > 0);
+        loaded[EG_HAD_ISO] = ref_hi[r][x] - (missed == EG_HAD_ISO && ref_hi[r][x] > 0);
+        loaded[TAU_THR] = ref_tc[r][x] + (missed == TAU_THR);
+        loaded[TAU_EM_ISO] = ref_ei[r][x] - (missed == TAU_EM_ISO && ref_ei[r][x] > 0);
       end
     end
   endtask
