@@ -16,7 +16,7 @@ SHELL := /bin/bash
 BUILD := build
 TOP := sfj_top
 TOP_FILELIST := rtl/$(TOP).f
-UNITS := sfj_rx sfj_ttc sfj_cond sfj_sat sfj_lbuf sfj_win sfj_pu sfj_lmax sfj_cal sfj_sort_compact sfj_sort_merge sfj_tx sfj_mht sfj_csr
+UNITS := sfj_rx sfj_ttc sfj_cond sfj_sat sfj_lbuf sfj_win sfj_pu sfj_lmax sfj_cal sfj_sort_compact sfj_sort_merge sfj_tx sfj_mht sfj_csr sfj_clu_win sfj_clu_max sfj_clu_sort sfj_clu_tx
 # The merger is a top level of its own, linted whole and unit by unit
 MERGE_UNITS := sfj_merge sfj_merge_rx sfj_merge_sort sfj_merge_sum sfj_merge_tx sfj_merge_csr
 UNITS += $(MERGE_UNITS)

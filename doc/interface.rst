@@ -388,7 +388,10 @@ than the R of every earlier neighbour (a lower row, or the same row and a
 lower column) and at least equal to that of every later neighbour. A lone
 tower gives the four anchors whose cores hold it the same R, and only the
 earliest of them is an RoI. Two RoIs are therefore never neighbours, and a
-group of 4 anchor rows by 16 core columns holds at most 16 RoIs.
+group of 4 anchor rows by 16 core columns holds at most 16 RoIs. The core
+of an anchor in row 39 lies inside the core of the anchor above it in row
+38, which is an earlier neighbour, so no anchor of row 39 is an RoI. A
+deposit in row 39 is reported by an anchor of row 38.
 
 An RoI is an e/γ candidate when Ec is at least ``EG_THR`` and H2 is at most
 ``EG_HAD_VETO``. It is isolated when Ei is at most ``EG_EM_ISO`` and Hi is
