@@ -27,8 +27,10 @@ module sfj_top_chk (
 
   // Wait for the first reset before comparing the frames
   // Both frames leave from registers that only the reset sets, so the check
-  // then holds in every clock, reset clocks included.
-  logic reset_seen;
+  // then holds in every clock, reset clocks included. The flag is set in its
+  // declaration, because a simulator that starts the design from a random
+  // state would otherwise start it at random too.
+  logic reset_seen = 1'b0;
   always_ff @(posedge clk) begin
     if (!rst_n) reset_seen <= 1'b1;
   end
