@@ -1,14 +1,17 @@
 # sandflat-jf
 
-sandflat-jf is a Level-1 calorimeter jet finder for a sector of 28 × 40
-trigger towers. Twenty-eight lanes deliver one frame per bunch crossing, a
+sandflat-jf is a Level-1 calorimeter trigger block for a sector of 28 × 40
+trigger towers. Fifty-six lanes, the electromagnetic (EM) and the hadronic
+layer of each sector column, deliver one frame per bunch crossing, a
 crossing every 12 clocks at 480 MHz. The block builds summed-area tables of
 the tower energies, finds asymmetric local maxima of windows 5, 7 and 9
 towers wide, square by default and up to 13 rows tall, subtracts pileup,
 calibrates, and sends the twelve leading jets of each size, with per-size
-sums, counts and missing-HT vectors, in a 12-beat output frame a constant
-39 clocks after the crossing's nominal trailer. It has no back-pressure
-anywhere.
+sums, counts and missing-HT vectors, in a 12-beat jet frame a constant 39
+clocks after the crossing's nominal trailer. Beside the jet path it finds
+e/γ and τ candidates on the EM and hadronic layers apart and sends the
+twelve leading of each, with their counts, in a cluster frame in the same
+clocks. It has no back-pressure anywhere.
 
 A companion block, `sfj_merge`, takes the output frames of four instances
 and sends one frame for the whole region of 64 × 40 towers a constant 16
@@ -18,26 +21,33 @@ rounded once, and the error flags of every instance.
 
 Release 1.0 is revision 1 in the low byte of the `ID` register and is
 commit 054fdc1. Revision 2 adds the missing-HT vector sum of each size
-and its two column tables. This RTL is revision 3, which adds a
-programmable window height per size. The figures below were measured on
+and its two column tables, and revision 3 a programmable window height per
+size. This RTL is revision 4, which takes two-layer lanes and adds the e/γ
+and τ clustering and the cluster frame. The figures below were measured on
 this RTL. Units whose RTL did not change keep the layout figures of the
 revision that last changed them, and the figures of release 1.0 are kept
 in their own section further down.
 
 ```
- lanes[28] -> rx -> cond -> sat -> lbuf -> win -> lmax -> compact -> pu -> cal -> merge -> tx -> out[4]
-                     |                                             ^        |            |
-                     +------------- pu density (row means) --------+        |            +-> sums, counts
-                                                                            +-> mht (missing HT) -> tx
+ lanes[56] -> rx -> cond -> sat -> lbuf -> win -> lmax -> compact -> pu -> cal -> merge -> tx -> out[4]
+                     |        |                                    ^        |            |
+                     |        |                                    |        |            +-> sums, counts
+                     +------------- pu density (row means) --------+        +-> mht (missing HT) -> tx
+                              |
+                              +-> clu_win -> clu_max -> clu_sort (compact, sort, merge) -> clu_tx -> clu[4]
  orbit ----> ttc (phase, crossing number, tokens, swap, latency)
  APB <-----> csr (registers, shadow configuration, counters, spy and playback)
 ```
 
 ## Features
 
-- 28 lane receivers with header search over 7 clocks of skew, deskew,
-  crossing-number check, zeroing of bad lanes and a CRC-32 check at 48 bits
-  a clock.
+- 56 lane receivers, an EM and a hadronic lane for each column, each with
+  header search over 7 clocks of skew, deskew, crossing-number check,
+  zeroing of a bad lane and a CRC-32 check at 48 bits a clock, so a column
+  can lose one layer and keep the other.
+- Conditioning of both layers in one clock: the jet tower is the sum of
+  the layers limited to 1023, and each layer has its own noise cut for the
+  cluster path.
 - Orbit lock, crossing counter wrapping at a programmable orbit length,
   misplaced-marker counting, resync at a crossing boundary.
 - Masking, noise threshold, saturated and bad-channel flags, summed-area
@@ -57,17 +67,25 @@ in their own section further down.
   core column, multiplied by programmable cosine and sine tables and sent
   as exact 33-bit vectors with a saturated flag, so that the vectors of
   several instances add up exactly.
+- e/γ and τ clustering on EM and hadronic summed-area tables modulo 2^14:
+  2 × 2 cores and 4 × 4 windows per anchor, RoIs as asymmetric local
+  maxima over 8 neighbours, e/γ selection with a hadronic veto and
+  isolation, τ selection and isolation, saturated and suspect flags, two
+  lists of 12 through the jets' compactor, bitonic sort and running merge
+  at a bound of 16 candidates a group, counts over the whole crossing, and
+  a cluster frame with its own CRC-32 in the clocks of the jet frame.
 - The merger of four instances (`sfj_merge`): a delay line of 0 to 7
   clocks per port, slots started by the first beat 0, a crossing vote that
   excludes the ports of another crossing, a CRC-32 check of every port at
   256 bits a clock, empty words where a port's valid falls, one pipelined
   merge network for the three sizes with an order check of every list,
   exact vector sums rounded once to nearest even, and its own APB4
-  registers with saturating per-port counters.
+  registers with saturating per-port counters. It takes a column's lane
+  flags from both layers of an instance.
 - APB4 registers with double-buffered configuration that swaps at an orbit
-  marker under a common `swap_enable` input, per-lane error counters,
-  latency measurement, and an 8-crossing spy of input and output with
-  playback.
+  marker under a common `swap_enable` input, error counters for the 56
+  lanes, latency measurement, and an 8-crossing spy of the 56 input lanes
+  and both output frames with playback.
 
 ```
  inst0..3 out[4 x 256] -> merge rx (entry, delay lines, slot, vote, frame CRC) -+-> merge sort (one network, a size every 2 clocks) -+
@@ -77,8 +95,8 @@ in their own section further down.
 
 The interface, every register and the bit-exact arithmetic of the instance
 and the merger are specified in [doc/interface.rst](doc/interface.rst), and
-the merger's register map for software is in
-[include/sfj_merge_regs.h](include/sfj_merge_regs.h). The unit timing contract is in
+the register maps for software are in [include/sfj_regs.h](include/sfj_regs.h)
+and [include/sfj_merge_regs.h](include/sfj_merge_regs.h). The unit timing contract is in
 [doc/microarchitecture.rst](doc/microarchitecture.rst).
 
 ## Measured results
