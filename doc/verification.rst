@@ -22,7 +22,7 @@ Module                 Role
 ====================== ==================================================================
 ``tb_top``             Clock, ``sfj_top``, event reader, clock-by-clock scheduler, report
 ``tb_lane_bfm``        Builds every lane frame (header, ten data words, trailer with
-                       CRC-32) and presents the 28 lane words clock by clock
+                       CRC-32) and presents the 56 lane words clock by clock
 ``tb_apb_bfm``         APB4 master: setup and access phases, waits for ``s_apb_pready``,
                        drives ``PSTRB`` on writes and ``PPROT`` 0
 ``tb_ttc_driver``      ``orbit_marker`` and ``swap_enable``
@@ -287,9 +287,9 @@ Test                    Seed  Stimulus
 ``counters``            30    Every lane counter of every kind, ``CNT_CLEAR``
 ``counters_saturate``   31    Every lane counter preset 1 to 12 counts below 65535 and
                               carried to 65535 by lane faults whose kind turns from
-                              crossing to crossing, then held there, with all 84 read
+                              crossing to crossing, then held there, with all 168 read
                               back after each of two bursts of 24 crossings. Then 36
-                              trials in which the 28 counters of one kind are preset to
+                              trials in which the 56 counters of one kind are preset to
                               65534 and count every crossing, one of them reads 65535,
                               and ``CNT_CLEAR`` completes in phase 0 to 11, so that one
                               trial of each kind meets an increment. That counter reads
@@ -629,6 +629,148 @@ instead of the merged value
 ``check_chip.py`` also failed on the expected frames of ``chip_tall`` when
 its global plane was given square windows.
 
+Two layers and clusters
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each lane of the event file carries one layer: lane i (0 to 27) holds the
+EM towers of sector column i and lane 28+i its hadronic towers. The
+scenarios of ``gen_scenario.py`` still set towers and lane faults per
+sector column, and the generator turns each plan into 56 lanes. Every tower
+is split into two layers whose ET sums to the tower's: a quarter of the
+towers go whole to the EM layer, a quarter whole to the hadronic layer and
+the rest in a random share. A saturated tower keeps 0x3FF in one layer
+beside any ET in the other, and the bad bit and the spare bit 11 go to
+either layer or to both. A lane fault goes to both lanes of its column, so
+a lane named in the tables above (lane 15 of ``swap_badcrc``, for example)
+is now both lanes of that column. The jet path reads min(EM + HAD, 1023)
+with the bad bits ORed, so the split leaves every jet frame of a test as
+it was. ``gen_scenario.py --compare-unsplit`` checks this in the model: it
+runs the model on the split file and on one with every tower whole in the
+EM layer and fails unless every jet frame is equal. The test runner does
+not pass this option, so the check is run by hand after a change of the
+split.
+
+The split towers also give every test a cluster frame. The model writes a
+``G`` record (an ``H`` record when a reset cuts the frame) beside each
+``F`` record, and the monitor compares both frames beat for beat. It
+also fails a run in which ``m_clu_valid`` or ``m_clu_first`` differ from
+``m_out_valid`` and ``m_out_first`` in any clock, or in which beat 0 of the
+two frames differs.
+
+The cluster tests below set both layers themselves, from
+``dv/model/gen_cluster.py``. Their thresholds are written into the shadow
+registers and swapped in at the lock or at a marker. For each test the
+generator runs the model, compares the model's cluster frames with the
+cluster reference of ``check_chip.py`` (which shares no code with the
+model), and confirms the intended cases in the reference's candidates
+before the simulator starts. A case that is not confirmed stops the test
+as a generator fault.
+
+======================== ===== ============================================================
+Test                     Seed  Stimulus and what it checks
+======================== ===== ============================================================
+``clu_electron``         100   Isolated electrons, electrons with both rings at their
+                               isolation thresholds and with an EM or a hadronic ring one
+                               above, and each of the four EM pairs of a core as the largest,
+                               so that Ec is taken from every pair
+``clu_photon_veto``      101   Photons with H2 at, one above and far above ``EG_HAD_VETO``.
+                               At the veto the e/γ is kept, above it only the τ stays, and a
+                               hadronic ring above the veto vetoes nothing
+``clu_tau``              102   Taus with a hadronic core below ``EG_THR``, so no e/γ, whose
+                               ET takes both layers. With the EM ring at ``TAU_EM_ISO`` a τ
+                               is isolated whatever its hadronic ring, one above it is not
+``clu_lone_tower``       103   A lone EM or hadronic tower at each of the four places of a
+                               2x2 core gives exactly one RoI
+``clu_plateau``          104   Blocks of equal towers that give equal R on 2, 3 and 4 or
+                               more neighbouring anchors, with one RoI at the first
+``clu_spacing``          105   RoIs exactly two anchors apart in a row, in a column, on a
+                               diagonal and across a row-group boundary
+``clu_dense``            106   16 RoIs in one group, each a candidate of both lists, in
+                               groups 0, 4, 6 and 9 from EM, hadronic and mixed towers, and
+                               16 in every group of one crossing (160 of each list)
+``clu_overflow``         107   32 clusters in a crossing, more than 12 of each list, and
+                               ties in ET at list places 12 and 13 within a group and across
+                               groups, in both lists
+``clu_thresholds``       108   Each of the nine cluster thresholds at its value and one past
+                               it, in three threshold sets swapped at markers. The generator
+                               moves that one threshold by one step in the reference and
+                               requires the case to change its outcome, in two sets or more
+``clu_edges``            109   Clusters on anchors 5, 6, 21 and 22, lone towers on columns 5,
+                               6, 22 and 23, towers on rows 0, 1, 38 and 39. An RoI on a halo
+                               anchor is not listed, a lone tower of column 6 is taken by
+                               halo anchor 5, one of column 22 is listed at anchor 21, and no
+                               RoI is on anchor row 39
+``clu_saturated``        110   Saturated towers of either layer in a core and in a ring. The
+                               e/γ is saturated by an EM core tower only, the τ by a core
+                               tower of either layer, and a ring tower flags neither. A core
+                               saturated in both layers gives R 8184, Ec 2046 and Tc 6138
+``clu_bad``              111   Bad towers of either layer in a ring and in a core make the
+                               cluster suspect, one just outside the window does not
+``clu_layer_errors``     112   One layer's lane off, with a wrong header marker, a crossing
+                               mismatch, a bad CRC or a wrong trailer marker while the other
+                               layer's lane is good, at offsets -2 to 3 from a cluster's
+                               anchor column: offsets -1 to 2 flag it, -2 and 3 do not. Jets
+                               made suspect by a hadronic lane alone at x-h-2 and x+h+2 of
+                               every size
+``clu_layer_sums``       113   Towers with EM + HAD at 1022, 1023 and above and layers at
+                               1023 alone. Jets of every size are saturated by a sum at and
+                               above 1023 from unsaturated layers and not by one of 1022, and
+                               no cluster is saturated by such a sum
+``clu_swap_badcrc``      114   Three cluster threshold sets swapped at markers while EM lane
+                               13 and hadronic lane 17 send bad CRCs, and a ``ROI_THR`` write
+                               in the busy window. The candidates of the crossings on either
+                               side of each swap differ under the other set
+``clu_reset``            115   Resets in beats 5 and 10 of both frames, cluster frames cut
+                               beside the jet frames, a cluster threshold read in the first
+                               clock after each reset and a relock in that clock
+``clu_random``           116   360 crossings of random two-layer physics (electrons, taus,
+                               jets shared between the layers, saturated towers, bad towers)
+                               at four occupancies, lane skews rising lane by lane, random
+                               faults on one lane of one layer, new random thresholds swapped
+                               at every marker of a 40-crossing orbit
+``clu_full_occupancy``   117   10,000 crossings at full occupancy in both layers with an
+                               electron, a τ and a jet in every group of every crossing:
+                               both frames at latency 39, none lost, every frame matched
+======================== ===== ============================================================
+
+The model also checks its own cluster path on every run with
+``dv/model/clu_check.py``, an independent implementation that shares no
+code with it. It applies the mask and the layer noise cuts with NumPy,
+builds E2, H2, Ei, Hi and the four core pairs of Ec with SciPy's uniform
+filter (zero padding outside the rows), searches up to 256 crossings of a
+run anchor by anchor for RoIs, candidates, flags and list order, and
+recomputes the CRC of every cluster frame with ``zlib``. Any difference
+stops the model before the simulator starts.
+
+``chip_clusters`` (seed 120) runs two instances on two-layer planes with
+electrons, taus and split jets on the A/B boundary, the cluster thresholds
+swapped in at the lock and the hadronic lanes on skews of their own.
+``check_chip.py`` requires that the clusters of the global plane's core
+columns appear in the lists and counts of the instance that owns their
+column, with the ET, isolation, saturated and suspect flags of the plane,
+and fails when no cluster was compared. ``chip4_layer_errors`` (seed 79)
+runs four instances and the merger with bad CRCs and trailer markers on the
+EM or the hadronic lane of one column while the other layer is good, on
+core and halo lanes of every instance. The merger folds the two layers of a
+column into one flag, and a flag of either layer in columns 0 to 5 or 22 to
+27 is a halo error of its port. Both tests run in the four-state simulator
+alone, like the other two- and four-instance tests.
+
+Three unit testbenches check the cluster units on their own, each against
+a model inside the bench. ``unit_clu`` drives ``sfj_clu_win`` and
+``sfj_clu_max`` with summed-area tables of both layers and compares every
+output clock with clustering done straight from the towers, in crossings of
+showers, lone towers, plateaus, the densest RoI pattern, edge clusters,
+thresholds at and one past the quantities of an RoI, saturated and bad
+towers and full-scale towers, with resets inside crossings.
+``unit_clu_sort`` drives ``sfj_clu_sort`` with candidate patterns from
+empty to the densest 16 a group and ET patterns full of ties, and checks
+the compactor's slots and both lists against a repeated search for the
+best 12. ``unit_clu_tx`` drives ``sfj_clu_tx`` and the jet frame sender in
+the clocks of the pipeline, with random values outside them, and checks
+every beat of the cluster frame, its CRC and its clocks against the jet
+frame, with resets at every beat.
+
 Features and risks
 ------------------
 
@@ -701,6 +843,36 @@ Half heights in a swap, after reset, in two          ``tall_swap``, ``tall_reset
 instances                                            ``chip_tall``
 ``WIN_HEIGHT`` range, strobes and busy window        ``tall_writes``                       ``PSLVERR``
 Latency and loss at H 6                              ``full_occupancy_tall``               monitor latency and loss checks
+Two layers split from every scenario's towers        every instance test                   ``--compare-unsplit``, run by hand
+Lane faults on one layer's lane only                 ``clu_layer_errors``, ``clu_random``, ``c_suspect_em_lane``,
+                                                     ``chip4_layer_errors``                ``c_suspect_had_lane``
+Layer sums at the clamp, one-layer saturated and bad ``clu_layer_sums``,                   ``sfj_cond_cov`` points
+flags                                                ``clu_saturated``, ``clu_bad``
+Layer noise cuts and masked towers                   ``clu_thresholds``, ``clu_random``,   noise points,
+                                                     ``shadow_hold``                       ``c_masked_both_layers``,
+                                                                                           ``clu_check.py``
+Cluster sums, RoIs, plateaus and spacing             ``clu_lone_tower``, ``clu_plateau``,  ``clu_check.py``, ``sfj_clu_max_cov``
+                                                     ``clu_spacing``, ``clu_dense``,       points
+                                                     ``clu_edges``, ``unit_clu``
+e/γ and τ candidates, veto and isolation             ``clu_electron``,                     threshold points, ``c_eg_vetoed``
+                                                     ``clu_photon_veto``, ``clu_tau``,
+                                                     ``clu_thresholds``
+Saturated and suspect clusters                       ``clu_saturated``, ``clu_bad``,       ``sfj_clu_win_cov`` points, suspect
+                                                     ``clu_layer_errors``                  causes
+Cluster lists, counts and ties                       ``clu_overflow``, ``clu_dense``,      ``sfj_clu_tx_cov`` points
+                                                     ``unit_clu_sort``
+Cluster frame layout, CRC and timing                 every instance test,                  monitor checks, ``clu_check.py``
+                                                     ``clu_full_occupancy``,
+                                                     ``unit_clu_tx``
+Cluster frame cut by reset                           ``clu_reset``, ``reset_frame``,       frames cut by reset
+                                                     ``unit_clu_tx``
+Cluster thresholds in a swap and the busy window     ``clu_thresholds``,                   register write points,
+                                                     ``clu_swap_badcrc``, ``clu_random``   ``c_cluster_busy_refused``
+Clusters of two instances on shared halo columns     ``chip_clusters``                     ``check_chip.py`` cluster check
+Layer flags folded in the merger                     ``merge_extremes``,                   ``c_flag_had_only``,
+                                                     ``chip4_layer_errors``                ``c_halo_had_only``
+Counters and spy memory of 56 lanes                  ``counters``, ``counters_saturate``,  ``c_had_count_max``, spy word points
+                                                     ``spy_apb``
 ==================================================== ===================================== =====================================
 
 Datapath cover points
@@ -845,6 +1017,126 @@ Point                                             Reached when                  
 ``sfj_lbuf_cov`` ``c_height_swap``                A swapping first slot loads half heights that differ from the active ones                                                                ``tall_swap``
 ================================================= ======================================================================================================================================== =============================================
 
+Cluster and two-layer cover points
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The checkers of the cluster units and of the two-layer lanes are listed in
+``rtl/chk/sfj_cov.f`` with the others and follow the same rules.
+``sfj_cond_cov`` reads the EM and hadronic word of every tower of a group
+at the conditioning unit, with the mask and the noise cuts in force.
+``sfj_clu_win_cov`` keeps the saturated and bad flags of every table group
+with the crossing's serial number, and finds the local maxima of R from the
+sums that the window unit sends, without the threshold, so that its points
+show which towers of a window set its flags. ``sfj_clu_max_cov`` lines the
+unit's inputs up with its registered outputs and keeps the last two rows of
+RoIs of the previous group, so that two RoIs two rows apart are also seen
+across a group boundary. A lone tower is found from its footprint: an RoI
+with empty rings whose diagonal neighbour below holds its whole sum has one
+tower at that neighbour's anchor, and the four lone-tower points split
+these by the parity of the tower's row and column, so that each place of a
+2x2 core is counted. ``sfj_clu_tx_cov`` keeps the lane flags of beat 0 of a
+frame by layer and reads the list register while beats 2 to 5 leave, so
+that the cause of each suspect word is known. The suspect points of
+``sfj_tx_cov`` count a listed jet whose reach holds lane flags of one layer
+only. The register points of ``sfj_csr_cov`` judge a transfer by the
+address of its setup clock, because a spy memory access completes three
+clocks after its decision clock.
+
+The cluster sort reuses ``sfj_sort_compact`` and ``sfj_sort_merge``, whose
+checkers are bound there too. Their jet points are held off in the cluster
+sort (``COUNTED`` clear), so they count jets only, and the cluster lists
+are counted by ``sfj_clu_tx_cov`` at the frame.
+
+====================================================== ================================================================================================ =====================
+Point                                                  Reached when                                                                                     Test that hits it
+====================================================== ================================================================================================ =====================
+``sfj_cond_cov`` ``c_sum_1022``                        An unmasked tower whose layers sum to 1022, one below the clamp                                  ``clu_layer_sums``
+``sfj_cond_cov`` ``c_sum_1023``                        The same with a sum of exactly 1023                                                              ``clu_layer_sums``
+``sfj_cond_cov`` ``c_sum_above_1023``                  The same with a sum above 1023, which the jet tower clamps                                       ``clu_layer_sums``
+``sfj_cond_cov`` ``c_sat_em_only``                     An EM layer at 1023 beside a hadronic layer below it                                             ``clu_layer_sums``
+``sfj_cond_cov`` ``c_sat_had_only``                    A hadronic layer at 1023 beside an EM layer below it                                             ``clu_layer_sums``
+``sfj_cond_cov`` ``c_bad_em_only``                     A tower whose EM layer alone has its bad bit set                                                 ``clu_bad``
+``sfj_cond_cov`` ``c_bad_had_only``                    A tower whose hadronic layer alone has its bad bit set                                           ``clu_bad``
+``sfj_cond_cov`` ``c_masked_both_layers``              A masked tower with ET in both layers                                                            ``shadow_hold``
+``sfj_cond_cov`` ``c_noise_em_at``                     An EM layer exactly at a non-zero ``NOISE_EM`` in force                                          ``clu_thresholds``
+``sfj_cond_cov`` ``c_noise_em_below``                  An EM layer one below a non-zero ``NOISE_EM``, which the cut zeroes                              ``clu_thresholds``
+``sfj_cond_cov`` ``c_noise_had_at``                    A hadronic layer exactly at a non-zero ``NOISE_HAD``                                             ``clu_thresholds``
+``sfj_cond_cov`` ``c_noise_had_below``                 A hadronic layer one below a non-zero ``NOISE_HAD``                                              ``clu_thresholds``
+``sfj_clu_win_cov`` ``c_sat_core``                     A local maximum of R with a saturated tower in its core                                          ``clu_saturated``
+``sfj_clu_win_cov`` ``c_sat_ring_only``                A local maximum whose window holds saturated towers in its ring only                             ``clu_saturated``
+``sfj_clu_win_cov`` ``c_bad_ring_only``                A local maximum flagged bad whose bad towers are all in its ring                                 ``clu_bad``
+``sfj_clu_max_cov`` ``c_lone_tower_row_even_col_even`` An RoI of a lone tower at an even row and an even column                                         ``clu_lone_tower``
+``sfj_clu_max_cov`` ``c_lone_tower_row_even_col_odd``  The same at an even row and an odd column                                                        ``clu_lone_tower``
+``sfj_clu_max_cov`` ``c_lone_tower_row_odd_col_even``  The same at an odd row and an even column                                                        ``clu_lone_tower``
+``sfj_clu_max_cov`` ``c_lone_tower_row_odd_col_odd``   The same at an odd row and an odd column                                                         ``clu_lone_tower``
+``sfj_clu_max_cov`` ``c_plateau``                      An RoI with a later neighbour of equal R in its own group                                        ``clu_plateau``
+``sfj_clu_max_cov`` ``c_plateau_across``               An RoI with a later neighbour of equal R in the next group                                       ``clu_lone_tower``
+``sfj_clu_max_cov`` ``c_roi_two_rows``                 Two RoIs two anchor rows apart in one column, also across a group boundary                       ``clu_spacing``
+``sfj_clu_max_cov`` ``c_roi_two_cols``                 Two RoIs two anchor columns apart in one row                                                     ``clu_spacing``
+``sfj_clu_max_cov`` ``c_roi_16``                       16 RoIs in one group, the bound of the compactor                                                 ``clu_dense``
+``sfj_clu_max_cov`` ``c_roi_thr_met``                  An RoI with R exactly at ``ROI_THR``                                                             ``clu_thresholds``
+``sfj_clu_max_cov`` ``c_roi_thr_missed``               A local maximum with R one below ``ROI_THR``                                                     ``clu_thresholds``
+``sfj_clu_max_cov`` ``c_eg_thr_met``                   An e/γ candidate with Ec exactly at ``EG_THR``                                                   ``clu_thresholds``
+``sfj_clu_max_cov`` ``c_eg_thr_missed``                An RoI within the veto with Ec one below ``EG_THR``                                              ``clu_thresholds``
+``sfj_clu_max_cov`` ``c_eg_had_veto_met``              An e/γ candidate with H2 exactly at ``EG_HAD_VETO``                                              ``clu_thresholds``
+``sfj_clu_max_cov`` ``c_eg_had_veto_missed``           An RoI with Ec at ``EG_THR`` or above and H2 one above ``EG_HAD_VETO``                           ``clu_thresholds``
+``sfj_clu_max_cov`` ``c_eg_em_iso_met``                An isolated e/γ with Ei exactly at ``EG_EM_ISO``                                                 ``clu_thresholds``
+``sfj_clu_max_cov`` ``c_eg_em_iso_missed``             An e/γ with Ei one above ``EG_EM_ISO`` and Hi within ``EG_HAD_ISO``                              ``clu_thresholds``
+``sfj_clu_max_cov`` ``c_eg_had_iso_met``               An isolated e/γ with Hi exactly at ``EG_HAD_ISO``                                                ``clu_thresholds``
+``sfj_clu_max_cov`` ``c_eg_had_iso_missed``            An e/γ with Hi one above ``EG_HAD_ISO`` and Ei within ``EG_EM_ISO``                              ``clu_thresholds``
+``sfj_clu_max_cov`` ``c_tau_thr_met``                  A τ candidate with Tc exactly at ``TAU_THR``                                                     ``clu_thresholds``
+``sfj_clu_max_cov`` ``c_tau_thr_missed``               An RoI with Tc one below ``TAU_THR``                                                             ``clu_thresholds``
+``sfj_clu_max_cov`` ``c_tau_em_iso_met``               An isolated τ with Ei exactly at ``TAU_EM_ISO``                                                  ``clu_thresholds``
+``sfj_clu_max_cov`` ``c_tau_em_iso_missed``            A τ with Ei one above ``TAU_EM_ISO``                                                             ``clu_thresholds``
+``sfj_clu_max_cov`` ``c_eg_vetoed``                    An RoI with Ec at ``EG_THR`` or above that the hadronic veto takes off the e/γ list              ``clu_photon_veto``
+``sfj_clu_max_cov`` ``c_roi_col_6``                    An RoI on core column 6                                                                          ``clu_edges``
+``sfj_clu_max_cov`` ``c_roi_col_21``                   An RoI on core column 21                                                                         ``clu_edges``
+``sfj_clu_max_cov`` ``c_roi_row_0``                    An RoI on anchor row 0                                                                           ``clu_edges``
+``sfj_clu_max_cov`` ``c_roi_row_39``                   An RoI on anchor row 39, whose core is cut by the η edge                                         ``clu_edges``
+``sfj_clu_max_cov`` ``c_halo_col_5_wins``              An anchor of column 6 at ``ROI_THR`` or above that only a halo anchor of column 5 beats          ``clu_edges``
+``sfj_clu_max_cov`` ``c_halo_col_22_wins``             The same for column 21 and a halo anchor of column 22                                            ``clu_edges``
+``sfj_clu_max_cov`` ``c_eg_and_tau``                   One RoI that is a candidate of both lists                                                        ``clu_electron``
+``sfj_clu_tx_cov`` ``c_eg_over_12``                    A cluster frame that counts more than 12 e/γ candidates                                          ``clu_overflow``
+``sfj_clu_tx_cov`` ``c_tau_over_12``                   A cluster frame that counts more than 12 τ candidates                                            ``clu_overflow``
+``sfj_clu_tx_cov`` ``c_group_full``                    A group with 16 candidates of one list, the bound, reaches the counts                            ``clu_dense``
+``sfj_clu_tx_cov`` ``c_tie_eta``                       Two neighbours of a sent list tie in ET on different rows                                        ``clu_plateau``
+``sfj_clu_tx_cov`` ``c_tie_phi``                       Two neighbours of a sent list tie in ET on one row                                               ``clu_plateau``
+``sfj_clu_tx_cov`` ``c_list_empty``                    A cluster frame whose e/γ or τ list is empty                                                     ``clu_tau``
+``sfj_clu_tx_cov`` ``c_suspect_had_lane``              A suspect cluster word whose reach holds flagged hadronic lanes only, without a bad tower        ``clu_layer_errors``
+``sfj_clu_tx_cov`` ``c_suspect_em_lane``               The same with flagged EM lanes only                                                              ``clu_layer_errors``
+``sfj_clu_tx_cov`` ``c_suspect_bad_tower``             A suspect cluster word with a bad tower and no flagged lane in its reach                         ``clu_bad``
+``sfj_tx_cov`` ``c_suspect_had_lane``                  A listed jet without a bad tower whose reach holds flagged hadronic lanes and no flagged EM lane ``clu_layer_errors``
+``sfj_tx_cov`` ``c_suspect_em_lane``                   The same with flagged EM lanes and no flagged hadronic lane                                      ``clu_layer_errors``
+``sfj_halo_cov`` ``c_halo_saturated_had``              ``c_halo_saturated`` with a saturated hadronic layer among the halo towers                       ``core_halo``
+``sfj_csr_cov`` ``c_noise_em_write``                   An accepted write of ``NOISE_EM``                                                                ``clu_thresholds``
+``sfj_csr_cov`` ``c_noise_had_write``                  An accepted write of ``NOISE_HAD``                                                               ``clu_thresholds``
+``sfj_csr_cov`` ``c_roi_thr_write``                    An accepted write of ``ROI_THR``                                                                 ``clu_thresholds``
+``sfj_csr_cov`` ``c_eg_thr_write``                     An accepted write of ``EG_THR``                                                                  ``clu_thresholds``
+``sfj_csr_cov`` ``c_eg_had_veto_write``                An accepted write of ``EG_HAD_VETO``                                                             ``clu_thresholds``
+``sfj_csr_cov`` ``c_eg_em_iso_write``                  An accepted write of ``EG_EM_ISO``                                                               ``clu_thresholds``
+``sfj_csr_cov`` ``c_eg_had_iso_write``                 An accepted write of ``EG_HAD_ISO``                                                              ``clu_thresholds``
+``sfj_csr_cov`` ``c_tau_thr_write``                    An accepted write of ``TAU_THR``                                                                 ``clu_thresholds``
+``sfj_csr_cov`` ``c_tau_em_iso_write``                 An accepted write of ``TAU_EM_ISO``                                                              ``clu_thresholds``
+``sfj_csr_cov`` ``c_cluster_busy_refused``             A write of a cluster threshold refused because ``STATUS.SWAP_BUSY`` is high                      ``clu_swap_badcrc``
+``sfj_csr_cov`` ``c_had_count_max``                    A lane counter of a hadronic lane steps from 65534 to 65535                                      ``counters_saturate``
+``sfj_csr_cov`` ``c_spy_in_word_83``                   An accepted access of word 83 of an input spy row, the last in the map                           ``spy_apb``
+``sfj_csr_cov`` ``c_spy_in_word_84_refused``           An access of word 84 of an input spy row, refused with PSLVERR                                   ``spy_apb``
+``sfj_csr_cov`` ``c_spy_out_word_15``                  An accepted access of word 15 of an output spy row, the last cluster frame word                  ``spy_apb``
+====================================================== ================================================================================================ =====================
+
+``c_roi_row_39`` can never be hit. The core of an anchor on row 39 holds
+rows 39 and 40, and row 40 reads as zero, so the anchor above it on row 38
+holds every tower of that core and has an R at least as large. That anchor
+is earlier, so it suppresses the anchor on row 39 and no RoI can lie on
+row 39. ``clu_edges`` places towers on rows 38 and 39, and its generator
+treats an RoI on row 39 as a fault. The point stays listed, so
+``make coverage`` fails on it, and the miss is in the known-issues list.
+
+The ties of ``clu_overflow`` lie at list places 12 and 13, so only one
+entry of each tie is sent, and the tie points of the frame are hit by
+``clu_plateau``, whose equal blocks give clusters of equal ET on different
+rows and on one row.
+
 Targets
 -------
 
@@ -893,7 +1185,8 @@ B         global 16 to 43      global 22-37   16-21 (A's core)
 
 ``dv/model/gen_chip.py`` draws one global event and writes an event file
 for each instance. Both files hold the same slots, markers, ``swap_enable``
-records and APB traffic, and the lanes of each are its own 28 columns. The
+records and APB traffic, and the lanes of each are the EM and hadronic
+lanes of its own 28 columns. The
 two copies of a shared column get independent skews. In ``chip_mht`` the
 missing-HT table writes of B carry B's own entries. The expected
 frames of each instance come from the reference model run on its own
@@ -1136,15 +1429,17 @@ other result than PASS, but a deliberate test bug only counts as caught
 when the proof fails, so a test bug for ``ttc`` must show within 12 clocks.
 
 ``rx_lane`` drives ``sfj_rx`` from ``sfj_ttc`` as in the block, with a free
-orbit marker, ``RESYNC`` and ``ORBIT_LEN``, any word on lane 0, zero on the
-other lanes and playback off. The model follows the receiver input
-register. It enters a frame on the first word with ``8'hA5`` in bits 47:40
+orbit marker, ``RESYNC`` and ``ORBIT_LEN``, any word on lanes 0 and 28 (the
+EM and hadronic lanes of column 0), zero on the other 54 lanes and playback
+off. The model follows the receiver input register of each free lane on its
+own, so a lane that takes the other's header or flags is caught. It enters a frame on the first word with ``8'hA5`` in bits 47:40
 and the expected crossing number in bits 11:0 while searching in phases 0
 to 6 and not inside a frame (or at a relock). Group s of the crossing must
 then be the word s+1 clocks after the header, and zero when the lane
 entered no frame, and the flags must report a missing header or a mismatch
 as the specification states. Depth 40 covers a lock, the data of the first
-crossings and their flags.
+crossings and their flags. The run time in the proof table was measured
+when lane 0 alone was free.
 
 ``lbuf_rows`` runs ``sfj_lbuf`` unchanged on a narrow sector, set up by the
 ``sfj_defs_small.vh`` of its folder: 2 columns, a 2-bit sum table, 1-bit
@@ -1354,7 +1649,7 @@ these differences:
   helper invariants of the proof (``a_proof_model_*``, ``a_proof_line_*``
   and ``a_proof_unit_*``), which read the unit's registers through the
   bind, and compares the orbit length register with its own copy;
-* the rx twin checks all 28 lanes and pauses for 24 clocks after any clock
+* the rx twin checks all 56 lanes and pauses for 24 clocks after any clock
   with playback data, because the proof has playback off;
 * the compactor twin checks all 64 positions of all three sizes;
 * the bitonic level twin is bound to every level with its parameters, has
@@ -1499,18 +1794,29 @@ Exclusions
 ``dv/coverage/exclusions.txt`` lists the excluded points by file and line
 range, each with its reason. The script refuses an entry without a reason
 or outside the RTL, and one that no longer excludes any point. Line ranges
-must be moved when their file changes.
+must be moved when their file changes. The ranges marked build are
+``coverage_off`` lines of ``dv/coverage/coverage.vlt``, which remove the
+counters from the build, so the script cannot see a range there that has
+gone stale. Check them against their functions when the file changes.
 
 ================================ ======= ===================================================
 Range                            Where   Reason
 ================================ ======= ===================================================
-``sfj_rx_crc.v`` 20 to 63        data    ``crc_word``, ``data_taps`` and ``state_taps`` only set
+``sfj_rx_crc.v`` 20 to 64        data    ``crc_word``, ``data_taps`` and ``state_taps`` only set
                                          parameters, so they run at elaboration
-``sfj_tx.v`` 127 to 139          data    ``crc_rows`` only sets ``CRC_ROWS``, so it runs at
+``sfj_tx.v`` 142 to 157          data    ``crc_rows`` only sets ``CRC_ROWS``, so it runs at
                                          elaboration
-``sfj_lmax_size.v`` 40 to 139    build   The index functions take only generate constants.
+``sfj_clu_tx.v`` 165 to 180      data    ``crc_rows`` of the cluster frame, the same
+``sfj_lbuf_select.v`` 38 to 83   data    ``bottom_position``, ``top_position`` and ``pairs_of``
+                                         only set parameters of each selected row
+``sfj_csr_cfg.v`` 67 to 96       data    ``clu_width`` and ``clu_reset`` only set the width and
+                                         reset value of each cluster path register
+``sfj_lmax_size.v`` 65 to 164    build   The index functions take only generate constants.
                                          With counters in them, Verilator calls them in every
                                          evaluation and a run is about twice as slow
+``sfj_clu_max.v`` 66 to 130      build   The pair functions of the cluster maxima are used in
+                                         the same way, and ``pair_index`` loops over every pair
+                                         of the span, so they are left out for the same reason
 ================================ ======= ===================================================
 
 Running coverage
@@ -1559,32 +1865,50 @@ File                    Contents
 Results
 ~~~~~~~
 
-Measured by ``make coverage`` in the CI run recorded in the README, from
-the data of the 48 ``tb_top`` runs of ``make test``.
+The figures below come from the data of the 75 ``tb_top`` runs of the
+Verilator side of ``make test`` (the test runner with the options of the
+Makefile and ``--sim verilator``), all of which passed. ``make coverage``
+does not print them at present, for two reasons. The testbench prints 8
+``tb: cover`` lines and ``scripts/coverage.py`` expects 6, so the target
+stops at the first log. With ``--cover-lines 8`` the script then stops at
+``c_roi_row_39``, which ``clu_edges`` cannot hit (see `Cluster and
+two-layer cover points`_). The figures were printed by
+``scripts/coverage.py`` with the arguments of ``make coverage``,
+``--cover-lines 8`` and a copy of the point list in which
+``c_roi_row_39`` names a test outside ``tb_top``, so that the script went
+on to its report. It reported the miss of that point and failed.
 
 ========== ================ ================
 Unit       Lines            Branches
 ========== ================ ================
 sfj_cal    31 of 31         12 of 12
-sfj_cond   6 of 6           14 of 14
-sfj_csr    127 of 127       118 of 118
-sfj_lbuf   5 of 5           10 of 10
-sfj_lmax   9 of 9           8 of 8
+sfj_clu    57 of 57         64 of 64
+sfj_cond   6 of 6           22 of 22
+sfj_csr    136 of 136       124 of 124
+sfj_lbuf   10 of 10         18 of 18
+sfj_lmax   8 of 8           8 of 8
 sfj_mht    42 of 42         30 of 30
-sfj_pu     66 of 66         14 of 14
+sfj_pu     70 of 70         30 of 30
 sfj_rx     27 of 27         54 of 54
 sfj_sat    8 of 8           8 of 8
 sfj_sort   31 of 31         20 of 20
 sfj_ttc    29 of 29         76 of 76
-sfj_tx     46 of 48         34 of 34
+sfj_tx     47 of 47         34 of 34
 sfj_win    6 of 6           2 of 2
-Total      433 of 435       400 of 400
-           (99.5%)          (100.0%)
+Total      508 of 508       502 of 502
+           (100.0%)         (100.0%)
 ========== ================ ================
 
-The two lines of ``sfj_tx`` without a hit are the loop of ``crc_rows``, a
-function that builds the CRC matrix from a constant. All 190 cover points
-were hit: the 40 of the testbench and the 150 of the datapath checkers.
+``sfj_clu`` holds the units of ``rtl/clu``, and the cluster sort is counted
+with ``sfj_sort``. 55 points of the functions in `Exclusions`_ are left
+out. Of the 311 cover points, 310 were hit: the 50 counts of the testbench
+and 260 of the 261 cover properties of the datapath checkers.
+``c_roi_row_39`` was never hit. Every other listed point was hit by the
+test named beside it.
+
+The merger's part of ``make coverage`` met its target on the 14
+``tb_merge`` runs of the same test run: 88 of 88 lines, 110 of 110
+branches and all 46 cover points, each hit by its test.
 
 Mutation testing
 ----------------
@@ -2065,6 +2389,8 @@ Point                  Reached when                                             
 ``c_mht_bottom``       A rounded vector of -2^24                                                 ``merge_extremes``
 ``c_tie_even``         A vector sum ends in exactly half an LSB with q even                      ``merge_extremes``
 ``c_tie_odd``          The same with q odd                                                       ``merge_extremes``
+``c_flag_had_only``    A port's beat 0 flags a core column in its hadronic lane alone            ``merge_extremes``
+``c_halo_had_only``    A port's halo error comes from flags of hadronic halo lanes alone         ``merge_extremes``
 ====================== ========================================================================= ======================
 
 The vote points classify the crossing numbers of the rebuilt delayed
@@ -2073,7 +2399,9 @@ many ports as the vote implies. ``c_bad_crc`` requires the port's valid to
 be high in all 12 beats of the rebuilt stream, so it counts a CRC that
 differs and not a fall of valid. The register block's counter names are
 not read by the checker, so ``c_saturated_clear`` is taken from the APB
-port alone.
+port alone. The two layer points read the flag lanes of each port's beat 0 at
+the receiver, where bit c is the EM lane and bit 32+c the hadronic lane of
+column c.
 
 Running the merger tests and coverage
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
