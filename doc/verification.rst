@@ -1092,7 +1092,7 @@ Point                                                  Reached when             
 ``sfj_clu_max_cov`` ``c_roi_col_6``                    An RoI on core column 6                                                                          ``clu_edges``
 ``sfj_clu_max_cov`` ``c_roi_col_21``                   An RoI on core column 21                                                                         ``clu_edges``
 ``sfj_clu_max_cov`` ``c_roi_row_0``                    An RoI on anchor row 0                                                                           ``clu_edges``
-``sfj_clu_max_cov`` ``c_roi_row_39``                   An RoI on anchor row 39, whose core is cut by the η edge                                         ``clu_edges``
+``sfj_clu_max_cov`` ``c_roi_row_38_edge``              An RoI on anchor row 38, whose core reaches the last row                                         ``clu_edges``
 ``sfj_clu_max_cov`` ``c_halo_col_5_wins``              An anchor of column 6 at ``ROI_THR`` or above that only a halo anchor of column 5 beats          ``clu_edges``
 ``sfj_clu_max_cov`` ``c_halo_col_22_wins``             The same for column 21 and a halo anchor of column 22                                            ``clu_edges``
 ``sfj_clu_max_cov`` ``c_eg_and_tau``                   One RoI that is a candidate of both lists                                                        ``clu_electron``
@@ -1124,13 +1124,14 @@ Point                                                  Reached when             
 ``sfj_csr_cov`` ``c_spy_out_word_15``                  An accepted access of word 15 of an output spy row, the last cluster frame word                  ``spy_apb``
 ====================================================== ================================================================================================ =====================
 
-``c_roi_row_39`` can never be hit. The core of an anchor on row 39 holds
-rows 39 and 40, and row 40 reads as zero, so the anchor above it on row 38
+No anchor of row 39 is an RoI. The core of an anchor on row 39 holds rows
+39 and 40, and row 40 reads as zero, so the anchor above it on row 38
 holds every tower of that core and has an R at least as large. That anchor
-is earlier, so it suppresses the anchor on row 39 and no RoI can lie on
-row 39. ``clu_edges`` places towers on rows 38 and 39, and its generator
-treats an RoI on row 39 as a fault. The point stays listed, so
-``make coverage`` fails on it, and the miss is in the known-issues list.
+is earlier, so it suppresses the anchor on row 39. The last row of RoIs is
+therefore row 38, and ``c_roi_row_38_edge`` covers an RoI there whose core
+reaches row 39. The assertion ``a_no_roi_row_39`` of the cluster checker
+holds the rule in every test, and ``clu_edges`` places towers on rows 38
+and 39 and treats an RoI on row 39 as a fault.
 
 The ties of ``clu_overflow`` lie at list places 12 and 13, so only one
 entry of each tie is sent, and the tie points of the frame are hit by

@@ -17,7 +17,7 @@ TARGET = 90.0
 KINDS = ("line", "branch")
 
 # Cover point lines of the testbench, printed at the end of every run
-COVER_LINES = 6
+COVER_LINES = 8
 COVER_RANGE = re.compile(r"^(.+?) (\d+)-(\d+): ([\d ]+)$")
 COVER_COUNT = re.compile(r"^(.+?) (\d+)$")
 
