@@ -87,36 +87,38 @@ the merger's register map for software is in
 |---|---|---|---|
 | Latency, nominal trailer to beat 0 | 39 clocks on every one of 10,006 frames with square windows and of 10,006 frames with every size at a half height of 6, none lost | constant, at most 40 | `make test` (`full_occupancy`, `full_occupancy_tall`) |
 | Calibrated ET against double precision | square windows: 100% of 215,232 jets within 1 LSB, largest difference 0.524 LSB; every size at a half height of 6: 100% of 204,622 jets within 1 LSB, largest difference 0.534 LSB | 99.9% within 1 LSB, all within 2 LSB | `make accuracy` after `make test` |
-| Whole instance at 480 MHz, slow ASAP7 corner | missed: worst slack -166.5 ps on 9 endpoints, all in the additions of the missing-HT products; 818,215 cells; two runs on the same RTL agree; the layout estimate of synthesis meets the clock with 21 ps to spare (see the known-issues list) | no negative slack | `make synth` |
-| Synthesized netlist from X | `basic` passes, 18 frames and 3 responses match, every control output known on all 298 clocks after reset | one top-level test passes, control outputs known after reset | `make gatesim` after `make synth` |
+| Whole instance at 480 MHz, slow ASAP7 corner | worst slack +809.1 ps, no failing endpoint; 916,838 cells in 123,214.3 um2, built for speed (the area goal of the revision before gave -166.5 ps on 9 endpoints with 818,215 cells in 115,466.7 um2); two runs on the same RTL wrote the same netlist | no negative slack | `make synth` |
+| Synthesized netlist from X | `basic` passes on the speed-goal netlist, 18 frames and 3 responses match, every control output known on all 298 clocks after reset | one top-level test passes, control outputs known after reset | `make gatesim` after `make synth` |
 | Line and branch coverage of the RTL, cover points | 442 of 444 lines, 430 of 430 branches, 223 of 223 cover points (183 of them in the datapath checkers) | 90%, every cover point hit | `make coverage` |
 | Layout of every unit, slow and fast corner | all 14 units pass: every net routed, no router DRC or antenna violation, no negative setup or hold slack, routed netlist proved equal to its RTL (table below) | every net routed, no violation, no negative slack, equivalent | `make pnr PNR_UNITS=...` |
 
 The layout runs each took one unit on 2 or 3 threads of a shared machine.
-Slacks are in ps at the slow (WC) and fast (BC) corner. `sfj_lbuf`,
-`sfj_lmax`, `sfj_pu` and `sfj_csr` were laid out from the RTL of this
-revision, and `sfj_win`, whose RTL did not change, again with the same
-figures.
+Slacks are in ps at the slow (WC) and fast (BC) corner. Synthesis builds
+every netlist for speed. `sfj_ttc`, `sfj_lbuf`, `sfj_win`, `sfj_lmax`,
+`sfj_pu`, `sfj_cal` and `sfj_mht` were laid out from speed-goal netlists
+of this RTL. The rows of the other seven units are those of their last
+layout, made from netlists of the area goal, and were not laid out again
+on this RTL.
 
 | Unit | Cells | Die (um) | Setup WC / BC | Hold WC / BC | Measured by |
 |---|---|---|---|---|---|
 | `sfj_rx` | 85,601 | 137 x 137 | +956.7 / +1,245.4 | +27.3 / +8.8 | `make pnr PNR_UNITS=sfj_rx` |
-| `sfj_ttc` | 1,355 | 21.1 x 21.1 | +1,097.5 / +1,311.9 | +46.5 / +10.3 | `make pnr PNR_UNITS=sfj_ttc` |
+| `sfj_ttc` | 1,516 | 22.2 x 22.2 | +1,218.4 / +1,370.1 | +44.2 / +12.9 | `make pnr PNR_UNITS=sfj_ttc` |
 | `sfj_cond` | 23,833 | 66.7 x 66.7 | +919.9 / +1,237.6 | +25.1 / +15.9 | `make pnr PNR_UNITS=sfj_cond` |
 | `sfj_sat` | 78,772 | 136 x 136 | +535.0 / +1,069.1 | +38.6 / +8.1 | `make pnr PNR_UNITS=sfj_sat` |
-| `sfj_lbuf` | 237,366 | 200 x 200 | +877.7 / +1,203.6 | +32.3 / +6.6 | `make pnr PNR_UNITS=sfj_lbuf` |
-| `sfj_win` | 122,192 | 216 x 216 | +529.5 / +1,072.4 | +41.8 / +9.1 | `make pnr PNR_UNITS=sfj_win` |
-| `sfj_lmax` | 178,298 | 169 x 169 | +814.1 / +1,204.8 | +41.1 / +8.1 | `make pnr PNR_UNITS=sfj_lmax` |
+| `sfj_lbuf` | 236,522 | 200 x 200 | +868.9 / +1,199.7 | +37.4 / +7.1 | `make pnr PNR_UNITS=sfj_lbuf` |
+| `sfj_win` | 145,028 | 216 x 216 | +935.8 / +1,254.6 | +31.6 / +9.6 | `make pnr PNR_UNITS=sfj_win` |
+| `sfj_lmax` | 189,562 | 174 x 174 | +787.8 / +1,199.5 | +31.1 / +7.6 | `make pnr PNR_UNITS=sfj_lmax` |
 | `sfj_sort_compact` | 114,551 | 140 x 140 | +726.0 / +1,161.6 | +37.9 / +8.7 | `make pnr PNR_UNITS=sfj_sort_compact` |
-| `sfj_pu` | 82,167 | 130 x 130 | +594.7 / +1,157.9 | +41.0 / +8.1 | `make pnr PNR_UNITS=sfj_pu` |
-| `sfj_cal` | 144,541 | 180 x 180 | +712.3 / +1,163.7 | +40.1 / +8.7 | `make pnr PNR_UNITS=sfj_cal` |
+| `sfj_pu` | 100,170 | 138 x 138 | +1,033.1 / +1,299.2 | +38.8 / +8.9 | `make pnr PNR_UNITS=sfj_pu` |
+| `sfj_cal` | 171,484 | 193 x 193 | +765.5 / +1,177.2 | +42.2 / +8.6 | `make pnr PNR_UNITS=sfj_cal` |
 | `sfj_sort_merge` | 101,999 | 156 x 156 | +805.5 / +1,187.4 | +39.8 / +7.2 | `make pnr PNR_UNITS=sfj_sort_merge` |
-| `sfj_mht` | 56,103 | 116 x 116 | +839.3 / +1,208.1 | +42.3 / +10.3 | `make pnr PNR_UNITS=sfj_mht` |
+| `sfj_mht` | 71,335 | 126 x 126 | +979.9 / +1,278.5 | +45.3 / +10.6 | `make pnr PNR_UNITS=sfj_mht` |
 | `sfj_tx` | 25,458 | 75.4 x 75.4 | +731.7 / +1,265.0 | +26.9 / +12.7 | `make pnr PNR_UNITS=sfj_tx` |
 | `sfj_csr` (25 spy macros) | 82,339 | 187 x 187 | +380.2 / +683.5 | +53.5 / +8.0 | `make pnr PNR_UNITS=sfj_csr` |
 
-The largest layout of this revision, `sfj_lbuf`, took 11 minutes from
-synthesis to the equivalence proof (8.9 minutes of layout flow, 2.95 GB at
+The largest layout of this revision, `sfj_lbuf`, took 10.1 minutes from
+synthesis to the equivalence proof (7.6 minutes of layout flow, 2.87 GB at
 most). Up to 42% of the cells of `sfj_win` are hold buffers on registered
 inputs. The figures of each run, with the tools
 that made them, are in [tools/README.rst](tools/README.rst).
@@ -130,9 +132,9 @@ with its reason, in [dv/tests/known_issues.txt](dv/tests/known_issues.txt).
 |---|---|---|---|
 | Latency, delayed beat 0 to merged beat 0 | 16 clocks in every slot of the 14 merger tests (66,334 frames) and the 7 four-instance tests, checked in every slot by the monitor and by `a_out_latency` | constant, at most 16 | `make test` (`merge_*`, `chip4_*`) |
 | Merged lists, sums, counts and rounded vectors | every frame equal bit for bit to the merger model, whose frames the independent check confirms with a plain sort of the 48 entries and Python integers | the 12 leading entries, exact sums and one rounding | `make test` |
-| Whole merger at 480 MHz, slow ASAP7 corner | worst slack +152.4 ps, no failing endpoint; 68,475 cells; two runs on the same RTL agree | no negative slack | `make synth TOP=sfj_merge` |
-| Layout of the whole merger, slow and fast corner | 85,794 cells on a 150.5 um die, setup +613.6 / +835.8 ps, hold +24.2 / +8.3 ps, every net routed, no router DRC or antenna violation, routed netlist proved equal to its RTL | every net routed, no violation, no negative slack, equivalent | `make pnr PNR_UNITS=sfj_merge` |
-| Synthesized netlist from X | `merge_basic` passes, 240 beats and 27 responses match, every control output known on all 401 clocks after reset | one merger test passes, control outputs known after reset | `make gatesim TOP=sfj_merge` after `make synth TOP=sfj_merge` |
+| Whole merger at 480 MHz, slow ASAP7 corner | worst slack +851.2 ps, no failing endpoint; 71,987 cells, built for speed; two runs on the same RTL wrote the same netlist | no negative slack | `make synth TOP=sfj_merge` |
+| Layout of the whole merger, slow and fast corner | 87,643 cells on a 153.3 um die, setup +754.7 / +879.6 ps, hold +36.6 / +9.1 ps, every net routed, no router DRC or antenna violation, routed netlist proved equal to its RTL | every net routed, no violation, no negative slack, equivalent | `make pnr PNR_UNITS=sfj_merge` |
+| Synthesized netlist from X | `merge_basic` passes on the speed-goal netlist, 240 beats and 27 responses match, every control output known on all 401 clocks after reset | one merger test passes, control outputs known after reset | `make gatesim TOP=sfj_merge` after `make synth TOP=sfj_merge` |
 | Line and branch coverage of the merger RTL, cover points | 88 of 88 lines, 110 of 110 branches, 44 of 44 cover points; 23 points of functions that run only at elaboration are excluded, each with its reason | 90%, every cover point hit | `make coverage` |
 | Merge network proof | sorted, every output an input, none better left out, by k-induction at lists of 3, 4 and 6 with a 2-bit ET | a proof at a reduced size | `make formal` |
 
