@@ -103,43 +103,46 @@ and [include/sfj_merge_regs.h](include/sfj_merge_regs.h). The unit timing contra
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Latency, nominal trailer to beat 0 | 39 clocks on every one of 10,006 frames with square windows and of 10,006 frames with every size at a half height of 6, none lost | constant, at most 40 | `make test` (`full_occupancy`, `full_occupancy_tall`) |
-| Calibrated ET against double precision | square windows: 100% of 215,232 jets within 1 LSB, largest difference 0.524 LSB; every size at a half height of 6: 100% of 204,622 jets within 1 LSB, largest difference 0.534 LSB | 99.9% within 1 LSB, all within 2 LSB | `make accuracy` after `make test` |
-| Whole instance at 480 MHz, slow ASAP7 corner | worst slack +809.1 ps, no failing endpoint; 916,838 cells in 123,214.3 um2, built for speed (the area goal of the revision before gave -166.5 ps on 9 endpoints with 818,215 cells in 115,466.7 um2); two runs on the same RTL wrote the same netlist | no negative slack | `make synth` |
-| Synthesized netlist from X | `basic` passes on the speed-goal netlist, 18 frames and 3 responses match, every control output known on all 298 clocks after reset | one top-level test passes, control outputs known after reset | `make gatesim` after `make synth` |
-| Line and branch coverage of the RTL, cover points | 442 of 444 lines, 430 of 430 branches, 223 of 223 cover points (183 of them in the datapath checkers) | 90%, every cover point hit | `make coverage` |
-| Layout of every unit, slow and fast corner | all 14 units pass: every net routed, no router DRC or antenna violation, no negative setup or hold slack, routed netlist proved equal to its RTL (table below) | every net routed, no violation, no negative slack, equivalent | `make pnr PNR_UNITS=...` |
+| Latency, nominal trailer to beat 0 | 39 clocks on every one of 10,006 frames of both outputs with clusters and jets in every group of every crossing in both layers, none lost; also 39 on 10,006 frames with square windows and 10,006 with every size at a half height of 6 | constant, at most 40 | `make test` (`clu_full_occupancy`, `full_occupancy`, `full_occupancy_tall`) |
+| Calibrated ET against double precision, towers split into two layers | square windows: 100% of 215,232 jets within 1 LSB, largest difference 0.524 LSB; every size at a half height of 6: 100% of 204,622 jets within 1 LSB, largest difference 0.534 LSB | 99.9% within 1 LSB, all within 2 LSB | `make accuracy` after `make test` |
+| Whole instance at 480 MHz, slow ASAP7 corner | worst slack +415.2 ps, no failing endpoint; 1,303,819 cells, 252,351 of them registers, in 181,013.0 um2, built for speed; two runs on the same RTL wrote the same netlist | no negative slack | `make synth` |
+| Synthesized netlist from X | `basic` passes, 18 jet frames, 18 cluster frames and 3 responses match, all six control outputs known on all 298 clocks after reset | one top-level test passes, control outputs known after reset | `make gatesim` after `make synth` |
+| Line and branch coverage of the RTL, cover points | COVERAGE_FIGURES | 90%, every cover point hit | `make coverage` |
+| Layout of every unit, slow and fast corner | all 18 units pass: every net routed, no router DRC or antenna violation, no negative setup or hold slack, routed netlist proved equal to its RTL (table below) | every net routed, no violation, no negative slack, equivalent | `make pnr PNR_UNITS=...` |
 
 The layout runs each took one unit on 2 or 3 threads of a shared machine.
 Slacks are in ps at the slow (WC) and fast (BC) corner. Synthesis builds
-every netlist for speed. `sfj_ttc`, `sfj_lbuf`, `sfj_win`, `sfj_lmax`,
-`sfj_pu`, `sfj_cal` and `sfj_mht` were laid out from speed-goal netlists
-of this RTL. The rows of the other seven units are those of their last
-layout, made from netlists of the area goal, and were not laid out again
-on this RTL.
+every netlist for speed. The units that revision 4 adds or changes were
+laid out from its RTL, and the other seven (`sfj_ttc`, `sfj_lbuf`,
+`sfj_win`, `sfj_lmax`, `sfj_pu`, `sfj_cal` and `sfj_mht`) from the RTL of
+revision 3, which revision 4 keeps.
 
 | Unit | Cells | Die (um) | Setup WC / BC | Hold WC / BC | Measured by |
 |---|---|---|---|---|---|
-| `sfj_rx` | 85,601 | 137 x 137 | +956.7 / +1,245.4 | +27.3 / +8.8 | `make pnr PNR_UNITS=sfj_rx` |
+| `sfj_rx` | 182,917 | 192 x 192 | +729.5 / +1,152.4 | +32.1 / +7.8 | `make pnr PNR_UNITS=sfj_rx` |
 | `sfj_ttc` | 1,516 | 22.2 x 22.2 | +1,218.4 / +1,370.1 | +44.2 / +12.9 | `make pnr PNR_UNITS=sfj_ttc` |
-| `sfj_cond` | 23,833 | 66.7 x 66.7 | +919.9 / +1,237.6 | +25.1 / +15.9 | `make pnr PNR_UNITS=sfj_cond` |
-| `sfj_sat` | 78,772 | 136 x 136 | +535.0 / +1,069.1 | +38.6 / +8.1 | `make pnr PNR_UNITS=sfj_sat` |
+| `sfj_cond` | 54,528 | 98 x 98 | +938.3 / +1,246.4 | +22.1 / +14.4 | `make pnr PNR_UNITS=sfj_cond` |
+| `sfj_sat` | 172,884 | 193 x 193 | +82.2 / +889.7 | +35.6 / +6.9 | `make pnr PNR_UNITS=sfj_sat` |
 | `sfj_lbuf` | 236,522 | 200 x 200 | +868.9 / +1,199.7 | +37.4 / +7.1 | `make pnr PNR_UNITS=sfj_lbuf` |
 | `sfj_win` | 145,028 | 216 x 216 | +935.8 / +1,254.6 | +31.6 / +9.6 | `make pnr PNR_UNITS=sfj_win` |
 | `sfj_lmax` | 189,562 | 174 x 174 | +787.8 / +1,199.5 | +31.1 / +7.6 | `make pnr PNR_UNITS=sfj_lmax` |
-| `sfj_sort_compact` | 114,551 | 140 x 140 | +726.0 / +1,161.6 | +37.9 / +8.7 | `make pnr PNR_UNITS=sfj_sort_compact` |
+| `sfj_sort_compact` | 114,857 | 141.7 x 141.7 | +963.4 / +1,273.3 | +41.3 / +8.0 | `make pnr PNR_UNITS=sfj_sort_compact` |
 | `sfj_pu` | 100,170 | 138 x 138 | +1,033.1 / +1,299.2 | +38.8 / +8.9 | `make pnr PNR_UNITS=sfj_pu` |
 | `sfj_cal` | 171,484 | 193 x 193 | +765.5 / +1,177.2 | +42.2 / +8.6 | `make pnr PNR_UNITS=sfj_cal` |
-| `sfj_sort_merge` | 101,999 | 156 x 156 | +805.5 / +1,187.4 | +39.8 / +7.2 | `make pnr PNR_UNITS=sfj_sort_merge` |
+| `sfj_sort_merge` | 107,420 | 161.9 x 161.9 | +822.0 / +1,199.1 | +30.1 / +7.4 | `make pnr PNR_UNITS=sfj_sort_merge` |
 | `sfj_mht` | 71,335 | 126 x 126 | +979.9 / +1,278.5 | +45.3 / +10.6 | `make pnr PNR_UNITS=sfj_mht` |
-| `sfj_tx` | 25,458 | 75.4 x 75.4 | +731.7 / +1,265.0 | +26.9 / +12.7 | `make pnr PNR_UNITS=sfj_tx` |
-| `sfj_csr` (25 spy macros) | 82,339 | 187 x 187 | +380.2 / +683.5 | +53.5 / +8.0 | `make pnr PNR_UNITS=sfj_csr` |
+| `sfj_tx` | 29,182 | 81.7 x 81.7 | +1,129.1 / +1,317.0 | +22.3 / +12.5 | `make pnr PNR_UNITS=sfj_tx` |
+| `sfj_clu_win` | 154,980 | 180.2 x 180.2 | +797.7 / +1,210.3 | +40.0 / +8.6 | `make pnr PNR_UNITS=sfj_clu_win` |
+| `sfj_clu_max` | 39,353 | 84.8 x 84.8 | +1,035.2 / +1,294.5 | +21.8 / +8.1 | `make pnr PNR_UNITS=sfj_clu_max` |
+| `sfj_clu_sort` | 128,398 | 168.7 x 168.7 | +812.3 / +1,200.9 | +40.0 / +7.3 | `make pnr PNR_UNITS=sfj_clu_sort` |
+| `sfj_clu_tx` | 12,244 | 58.0 x 58.0 | +1,026.0 / +1,289.8 | +17.2 / +10.0 | `make pnr PNR_UNITS=sfj_clu_tx` |
+| `sfj_csr` (50 spy macros) | 147,919 | 270 x 270 | +396.3 / +756.7 | +51.3 / +6.8 | `make pnr PNR_UNITS=sfj_csr` |
 
-The largest layout of this revision, `sfj_lbuf`, took 10.1 minutes from
-synthesis to the equivalence proof (7.6 minutes of layout flow, 2.87 GB at
-most). Up to 42% of the cells of `sfj_win` are hold buffers on registered
-inputs. The figures of each run, with the tools
-that made them, are in [tools/README.rst](tools/README.rst).
+The largest layout, `sfj_lbuf`, took 10.1 minutes from synthesis to the
+equivalence proof (7.6 minutes of layout flow, 2.87 GB at most). Up to
+42% of the cells of `sfj_win` are hold buffers on registered inputs. The
+figures of each run, with the tools that made them, are in
+[tools/README.rst](tools/README.rst).
 
 Known issues, unmet targets and gaps in the checks are listed, one a line
 with its reason, in [dv/tests/known_issues.txt](dv/tests/known_issues.txt).
@@ -150,8 +153,8 @@ with its reason, in [dv/tests/known_issues.txt](dv/tests/known_issues.txt).
 |---|---|---|---|
 | Latency, delayed beat 0 to merged beat 0 | 16 clocks in every slot of the 14 merger tests (66,334 frames) and the 7 four-instance tests, checked in every slot by the monitor and by `a_out_latency` | constant, at most 16 | `make test` (`merge_*`, `chip4_*`) |
 | Merged lists, sums, counts and rounded vectors | every frame equal bit for bit to the merger model, whose frames the independent check confirms with a plain sort of the 48 entries and Python integers | the 12 leading entries, exact sums and one rounding | `make test` |
-| Whole merger at 480 MHz, slow ASAP7 corner | worst slack +851.2 ps, no failing endpoint; 71,987 cells, built for speed; two runs on the same RTL wrote the same netlist | no negative slack | `make synth TOP=sfj_merge` |
-| Layout of the whole merger, slow and fast corner | 87,643 cells on a 153.3 um die, setup +754.7 / +879.6 ps, hold +36.6 / +9.1 ps, every net routed, no router DRC or antenna violation, routed netlist proved equal to its RTL | every net routed, no violation, no negative slack, equivalent | `make pnr PNR_UNITS=sfj_merge` |
+| Whole merger at 480 MHz, slow ASAP7 corner | worst slack +823.4 ps, no failing endpoint; 74,055 cells, built for speed; two runs on the same RTL wrote the same netlist | no negative slack | `make synth TOP=sfj_merge` |
+| Layout of the whole merger, slow and fast corner | 89,023 cells on a 154.1 um die, setup +616.8 / +804.7 ps, hold +36.8 / +7.6 ps, every net routed, no router DRC or antenna violation, routed netlist proved equal to its RTL | every net routed, no violation, no negative slack, equivalent | `make pnr PNR_UNITS=sfj_merge` |
 | Synthesized netlist from X | `merge_basic` passes on the speed-goal netlist, 240 beats and 27 responses match, every control output known on all 401 clocks after reset | one merger test passes, control outputs known after reset | `make gatesim TOP=sfj_merge` after `make synth TOP=sfj_merge` |
 | Line and branch coverage of the merger RTL, cover points | 88 of 88 lines, 110 of 110 branches, 44 of 44 cover points; 23 points of functions that run only at elaboration are excluded, each with its reason | 90%, every cover point hit | `make coverage` |
 | Merge network proof | sorted, every output an input, none better left out, by k-induction at lists of 3, 4 and 6 with a 2-bit ET | a proof at a reduced size | `make formal` |
