@@ -36,6 +36,9 @@ PREFERRED_TESTS = {
     "sfj_tx": "basic",
     "sfj_csr": "registers",
     "sfj_mht": "mht_random",
+    "sfj_clu_win": "clu_random",
+    "sfj_clu_max": "clu_random",
+    "sfj_clu_tx": "clu_random",
     "sfj_merge_rx": "merge_random",
     "sfj_merge_sort": "merge_random",
     "sfj_merge_sum": "merge_extremes",
@@ -43,7 +46,7 @@ PREFERRED_TESTS = {
     "sfj_merge_csr": "merge_registers",
 }
 
-# Share of the mutants per unit, as (control, data): 32 for the instance
+# Share of the mutants per unit, as (control, data): 38 for the instance
 # and 8 for the merger
 SHARES = {
     "sfj_rx": (2, 1),
@@ -59,6 +62,9 @@ SHARES = {
     "sfj_tx": (1, 1),
     "sfj_csr": (2, 1),
     "sfj_mht": (1, 1),
+    "sfj_clu_win": (1, 1),
+    "sfj_clu_max": (1, 1),
+    "sfj_clu_tx": (1, 1),
     "sfj_merge_rx": (1, 1),
     "sfj_merge_sort": (1, 1),
     "sfj_merge_sum": (0, 1),
@@ -74,6 +80,15 @@ FEATURE_SHARES = {
         "sfj_lmax": (1, 1),
         "sfj_pu": (1, 1),
         "sfj_csr": (1, 1),
+    },
+    "clustering": {
+        "sfj_rx": (1, 0),
+        "sfj_cond": (1, 1),
+        "sfj_sat": (0, 1),
+        "sfj_sort": (1, 1),
+        "sfj_tx": (1, 0),
+        "sfj_csr": (1, 1),
+        "sfj_merge_rx": (1, 0),
     },
 }
 
@@ -233,25 +248,30 @@ def candidates(path):
     lines = []
     in_block = False
     with open(path) as handle:
-        for number, text in enumerate(handle, 1):
-            text = text.rstrip("\n")
-            if in_block:
-                in_block = "*/" not in text
-                continue
-            if text.lstrip().startswith("/*"):
-                in_block = "*/" not in text
-                continue
-            code = strip_comment(text)
-            # Named blocks are generate branches, fixed at elaboration, and a
-            # fault in the reset test alone is caught by any test
-            if (not code.strip() or SKIP_START.match(code) or "$" in code or "\t" in text
-                    or re.search(r"\bbegin\s*:", code)
-                    or re.match(r"^\s*(else\s+)?if\s*\(\s*!?\s*\w*rst\w*\s*\)", code)):
-                continue
-            control = bool(CONTROL_HINT.search(masked(code)))
-            ops = operators(code, control)
-            if ops:
-                lines.append((path, number, text, code, control, ops))
+        texts = [text.rstrip("\n") for text in handle]
+
+    # Skip a line whose text repeats in its file, because the runner finds a
+    # moved line by its text alone
+    repeats = {text for text in texts if texts.count(text) > 1}
+    for number, text in enumerate(texts, 1):
+        if in_block:
+            in_block = "*/" not in text
+            continue
+        if text.lstrip().startswith("/*"):
+            in_block = "*/" not in text
+            continue
+        code = strip_comment(text)
+        # Named blocks are generate branches, fixed at elaboration, and a
+        # fault in the reset test alone is caught by any test
+        if (not code.strip() or SKIP_START.match(code) or "$" in code or "\t" in text
+                or text in repeats
+                or re.search(r"\bbegin\s*:", code)
+                or re.match(r"^\s*(else\s+)?if\s*\(\s*!?\s*\w*rst\w*\s*\)", code)):
+            continue
+        control = bool(CONTROL_HINT.search(masked(code)))
+        ops = operators(code, control)
+        if ops:
+            lines.append((path, number, text, code, control, ops))
     return lines
 
 
@@ -308,6 +328,14 @@ def main():
     for row in rows:
         counts[(row[1], row[6])] = counts.get((row[1], row[6]), 0) + 1
     used = {(row[2], row[3]) for row in rows}
+
+    # Take the lines of existing rows where they stand now as well
+    taken = set(used)
+    for row in rows:
+        if os.path.exists(row[2]):
+            with open(row[2]) as handle:
+                taken |= {(row[2], str(number)) for number, text in enumerate(handle, 1)
+                          if text.rstrip("\n") == row[4]}
     next_id = max([int(row[0][1:]) for row in rows] + [0]) + 1
 
     added = []
@@ -325,7 +353,7 @@ def main():
             print(f"mutants-draw: {unit} has no RTL yet")
             continue
         pool = [line for path in files for line in candidates(path)
-                if (line[0], str(line[1])) not in used]
+                if (line[0], str(line[1])) not in taken]
         rng = random.Random(f"{SEED}:{unit}:{len(used)}")
         test = pick_test(unit, args.tests)
         picked = []
