@@ -238,7 +238,9 @@ def operators(code, control):
             found.append(("bitwise operator swapped", replace(match, swap)))
         for match in sites(r"~(?!\^)", code, start):
             found.append(("inversion dropped", replace(match, "")))
-        dropped = re.sub(r"\s*[+\-&|^]\s*[\w'.]+(\[[^\]]*\])?\s*;\s*$", ";", code)
+        # Drop only the right operand of a binary operator, never that of a
+        # reduction, which would leave the assignment empty
+        dropped = re.sub(r"(?<=[\w)\]}])\s*[+\-&|^]\s*[\w'.]+(\[[^\]]*\])?\s*;\s*$", ";", code)
         if dropped != code and mutable_region(dropped) is not None:
             found.append(("operand dropped", dropped))
     return [(name, new) for name, new in found if new != code]
