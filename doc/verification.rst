@@ -1939,8 +1939,9 @@ fixed list of operators. The table is committed before any run. A row
 leaves it only when its mutant does not build or its line is gone, and a
 later draw only adds rows.
 
-Each unit has a share of two or three faults, split into control and data
-faults. The missing-HT unit ``sfj_mht`` has one of each, and its faults are
+Each unit has a first share of two or three faults, split into control and
+data faults, and a feature that changed the unit later adds a share on top
+of it. The missing-HT unit ``sfj_mht`` has one of each, and its faults are
 checked by ``mht_colsum``.
 
 ``scripts/mutants_run.py`` runs the rows of the units listed in
@@ -2158,6 +2159,118 @@ Mutant   Line                             Behaviour that the fault changes      
 ``m058`` survived ``registers`` and ``spy_play_stop``, the tests that the
 draw or the first rerun named, so their rows name the tests that killed
 them.
+
+Clustering
+~~~~~~~~~~
+
+``scripts/mutants_draw.py`` gives each cluster unit (``sfj_clu_win``,
+``sfj_clu_max`` and ``sfj_clu_tx``) a first share of one control and one
+data fault, checked by ``clu_random``. The units that clustering changed get
+a further share on top of their first one:
+
+================== ======= ====
+Unit               Control Data
+================== ======= ====
+``sfj_rx``         1       0
+``sfj_cond``       1       1
+``sfj_sat``        0       1
+``sfj_sort``       1       1
+``sfj_tx``         1       0
+``sfj_csr``        1       1
+``sfj_merge_rx``   1       0
+================== ======= ====
+
+``sfj_sort`` has no file list of its own name, so its lines are drawn from
+every file of ``rtl/sort``, which holds the cluster wrapper
+``sfj_clu_sort.v`` beside the sorter, compactor and merge that the jet and
+cluster lists share.
+
+The drawer takes the current place of every existing row's line as well as
+its place at the draw, and it skips a line whose text repeats in its file,
+because the runner finds a moved line by its text alone. It also no longer
+drops the operand of a reduction operator, which would leave an empty
+assignment.
+
+Before the draw, the two-layer conditioning had reformatted the line of
+``m007``, so its text is no longer in ``sfj_cond.v`` and the row left the
+table. ``make mutants-draw`` then drew ``m059`` to ``m075``: the row in
+place of ``m007`` and the sixteen of the new shares, nine in
+control logic and eight in data. ``m074`` dropped the operand of a
+reduction, did not build, and left the table, and ``m076`` was drawn in its
+place. Each row was run on its own in the four-state simulator:
+
+======== ================================ ============================================ ==================
+Mutant   Line                             Behaviour that the fault changes             Outcome
+======== ================================ ============================================ ==================
+``m059`` ``sfj_rx_lane.v`` header         A word is a header only when its marker      Killed by
+                                          differs from the header marker               ``lane_errors``
+``m060`` ``sfj_cond.v`` jet tower         A tower that passes mask and noise cut       Killed by
+                                          becomes zero, and one that fails keeps ET    ``core_halo``
+``m061`` ``sfj_cond.v`` active mask       The active mask is always clear              Killed by
+                                                                                       ``shadow_hold``
+``m062`` ``sfj_cond.v`` hadronic noise    The hadronic noise cut adds NOISE_HAD        Killed by
+                                          instead of subtracting it                    ``clu_thresholds``
+``m063`` ``sfj_sat_table.v`` row 1        The upper bits of every row-1 value are      Killed by
+                                          ones                                         ``random``
+``m064`` ``sfj_sort_bitonic.v`` place     An entry lands in every place but its own    Killed by
+                                                                                       ``random``
+``m065`` ``sfj_sort_compact.v`` carry     A carry of the slot count ORs where it       Killed by
+                                          should AND                                   ``random``
+``m066`` ``sfj_tx.v`` jet reach           A jet takes the lane error reach of every    Killed by
+                                          column but its own                           ``suspect_reach``
+``m067`` ``sfj_csr_spy.v`` input slot     An input spy slot is finished in every       Killed by
+                                          clock but the one that ends it               ``registers``
+``m068`` ``sfj_csr_spy_mem.v`` enable     The input spy macros also read in idle       Survived, proved
+                                          clocks                                       equivalent
+``m069`` ``sfj_clu_win.v`` last rows      The select of the two hadronic rows below    Killed by
+                                          the group is inverted                        ``clu_random``
+``m070`` ``sfj_clu_win.v`` EM pair        The top pair is ORed into Ec whether or      Killed by
+                                          not it is picked                             ``clu_random``
+``m071`` ``sfj_clu_max.v`` neighbour      The row offsets of the neighbour directions  Killed by
+                                          are inverted                                 ``clu_random``
+``m072`` ``sfj_clu_max.v`` local maximum  An anchor with a row below it is never      Killed by
+                                          an RoI                                       ``clu_random``
+``m073`` ``sfj_clu_tx.v`` frame beat      The frame restarts at beat 0 in every clock  Killed by
+                                          but its start                                ``clu_random``
+``m075`` ``sfj_merge_rx.v`` offset        A port's offset is recorded while it is not  Killed by
+                                          ignored instead of when it is                ``merge_random``
+``m076`` ``sfj_clu_tx.v`` count tree      Each leaf of the group count adds 126        Survived, proved
+                                                                                       equivalent
+======== ================================ ============================================ ==================
+
+``m061`` survived ``core_halo``, ``m062`` survived ``core_halo`` and
+``m066`` survived ``basic``, the tests that the draw named, so their rows
+name the tests that killed them. ``m063`` to ``m065`` lie in files that the
+jet and cluster paths share, and no row of the clustering share landed on
+``sfj_clu_sort.v``.
+
+``m076`` is proved equivalent by ``dv/mutants/eqy/m076.ys`` in about 40 s.
+Each of the 64 leaves of the count tree gains 126, and together they gain
+63 times 128, so the 7-bit group counts do not change. The same script ends
+unproven, as it must, on a copy that inverts the leaf bit.
+
+``m068`` enables the read of the input spy macros in every clock that does
+not use the output macro. A read data word is only used in the clock after
+the read that the access itself enables, so no output of ``sfj_csr``
+changes. ``dv/mutants/eqy/m068.ys`` reads ``sfj_csr`` twice with a macro
+model whose read word is a free input shared by both copies
+(``m068.ram.v``), leaves the input macro read path unmatched, and proves
+every other net equal by induction, with the configuration and counter
+blocks as black boxes. ``m068.probe`` assumes the bus protocol, that no
+setup phase comes while a transfer is open. A form of the proof without
+that assumption left the 32 read data bits unproven, and the limit is
+listed in ``dv/tests/known_issues.txt``. The proof takes about 7 minutes of
+CPU time, and the same script ends unproven, as it must, on a copy whose
+APB reads of the input macros are never enabled.
+
+Results
+^^^^^^^
+
+``make mutants`` with three jobs on a shared machine ran 59 mutants in
+143 s and killed every one, each in the four-state simulator. Every row of
+the earlier shares that still runs was killed by its own test, and each
+of their lines was found by its text. ``m027`` and ``m043`` stay waived,
+and ``m048``, ``m068`` and ``m076`` are proved equivalent.
 
 Merger
 ------
