@@ -2228,7 +2228,7 @@ Mutant   Line                             Behaviour that the fault changes      
                                           not it is picked                             ``clu_random``
 ``m071`` ``sfj_clu_max.v`` neighbour      The row offsets of the neighbour directions  Killed by
                                           are inverted                                 ``clu_random``
-``m072`` ``sfj_clu_max.v`` local maximum  An anchor with a row below it is never      Killed by
+``m072`` ``sfj_clu_max.v`` local maximum  An anchor with a row below it is never       Killed by
                                           an RoI                                       ``clu_random``
 ``m073`` ``sfj_clu_tx.v`` frame beat      The frame restarts at beat 0 in every clock  Killed by
                                           but its start                                ``clu_random``
