@@ -107,7 +107,7 @@ and [include/sfj_merge_regs.h](include/sfj_merge_regs.h). The unit timing contra
 | Calibrated ET against double precision, towers split into two layers | square windows: 100% of 215,232 jets within 1 LSB, largest difference 0.524 LSB; every size at a half height of 6: 100% of 204,622 jets within 1 LSB, largest difference 0.534 LSB | 99.9% within 1 LSB, all within 2 LSB | `make accuracy` after `make test` |
 | Whole instance at 480 MHz, slow ASAP7 corner | worst slack +415.2 ps, no failing endpoint; 1,303,819 cells, 252,351 of them registers, in 181,013.0 um2, built for speed; two runs on the same RTL wrote the same netlist | no negative slack | `make synth` |
 | Synthesized netlist from X | `basic` passes, 18 jet frames, 18 cluster frames and 3 responses match, all six control outputs known on all 298 clocks after reset | one top-level test passes, control outputs known after reset | `make gatesim` after `make synth` |
-| Line and branch coverage of the RTL, cover points | COVERAGE_FIGURES | 90%, every cover point hit | `make coverage` |
+| Line and branch coverage of the RTL, cover points | 508 of 508 lines, 502 of 502 branches, 311 of 311 cover points (261 of them in the datapath checkers); 55 points of functions that run only at elaboration are excluded, each with its reason | 90%, every cover point hit | `make coverage` |
 | Layout of every unit, slow and fast corner | all 18 units pass: every net routed, no router DRC or antenna violation, no negative setup or hold slack, routed netlist proved equal to its RTL (table below) | every net routed, no violation, no negative slack, equivalent | `make pnr PNR_UNITS=...` |
 
 The layout runs each took one unit on 2 or 3 threads of a shared machine.
@@ -151,12 +151,12 @@ with its reason, in [dv/tests/known_issues.txt](dv/tests/known_issues.txt).
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Latency, delayed beat 0 to merged beat 0 | 16 clocks in every slot of the 14 merger tests (66,334 frames) and the 7 four-instance tests, checked in every slot by the monitor and by `a_out_latency` | constant, at most 16 | `make test` (`merge_*`, `chip4_*`) |
+| Latency, delayed beat 0 to merged beat 0 | 16 clocks in every slot of the 14 merger tests (66,334 frames) and the 8 four-instance tests, checked in every slot by the monitor and by `a_out_latency` | constant, at most 16 | `make test` (`merge_*`, `chip4_*`) |
 | Merged lists, sums, counts and rounded vectors | every frame equal bit for bit to the merger model, whose frames the independent check confirms with a plain sort of the 48 entries and Python integers | the 12 leading entries, exact sums and one rounding | `make test` |
 | Whole merger at 480 MHz, slow ASAP7 corner | worst slack +823.4 ps, no failing endpoint; 74,055 cells, built for speed; two runs on the same RTL wrote the same netlist | no negative slack | `make synth TOP=sfj_merge` |
 | Layout of the whole merger, slow and fast corner | 89,023 cells on a 154.1 um die, setup +616.8 / +804.7 ps, hold +36.8 / +7.6 ps, every net routed, no router DRC or antenna violation, routed netlist proved equal to its RTL | every net routed, no violation, no negative slack, equivalent | `make pnr PNR_UNITS=sfj_merge` |
 | Synthesized netlist from X | `merge_basic` passes on the speed-goal netlist, 240 beats and 27 responses match, every control output known on all 401 clocks after reset | one merger test passes, control outputs known after reset | `make gatesim TOP=sfj_merge` after `make synth TOP=sfj_merge` |
-| Line and branch coverage of the merger RTL, cover points | 88 of 88 lines, 110 of 110 branches, 44 of 44 cover points; 23 points of functions that run only at elaboration are excluded, each with its reason | 90%, every cover point hit | `make coverage` |
+| Line and branch coverage of the merger RTL, cover points | 88 of 88 lines, 110 of 110 branches, 46 of 46 cover points; 23 points of functions that run only at elaboration are excluded, each with its reason | 90%, every cover point hit | `make coverage` |
 | Merge network proof | sorted, every output an input, none better left out, by k-induction at lists of 3, 4 and 6 with a 2-bit ET | a proof at a reduced size | `make formal` |
 
 ## Release 1.0
@@ -230,7 +230,7 @@ test when you ask for both.
 - `make formal` runs the SymbiYosys proofs of `dv/formal/` and the
   deliberate test bugs that show each proof can fail. Every proved property
   is also a concurrent assertion in the bound checkers, so it runs in every
-  simulation. It holds 24 proofs and 14 test bugs, three proofs and two
+  simulation. It holds 32 proofs and 19 test bugs, three proofs and two
   test bugs of them for the merger's network.
 - `make accuracy` compares the jets of the `accuracy` test (square
   windows) and of the `accuracy_tall` test (every size at a half height of
@@ -246,20 +246,23 @@ test when you ask for both.
   same config and SDC, with `make pnr PNR_UNITS=sfj_merge`.
 
 In a fresh clone on 8 cores, with an empty `HOME`, `.ci/run` passed all
-six targets in 740 s on the machine that measured this revision, each lane
-beside the others: `make lint` in 257 s, `make test` in 737 s (160 runs),
-`make elab` in 9 s, `make mutants` in 178 s (45 mutants killed, m027 and
-m043 waived and m048 proved equivalent, each with its reason in the
-table), `make coverage` in 3 s after the test runs and `make formal` in
-388 s (24 proofs and 14 deliberate test bugs). In `make test` the Verilator
-build of `tb_top` with coverage counters took 481 s, and the longest run,
-`full_occupancy_tall` in Verilator, took 89 s of its limit of 900 s, so the test lane's longest path, the
-coverage build and then that run, was 570 s. No
-run took more than a tenth of its limit. The targets took 160 s (lint),
-3,735 s (test), 7 s (elab), 467 s (mutants), 3 s (coverage) and 1,191 s
-(formal) of processor time. The test runner stops a Verilator build after
-an hour and a run at the limit of its line in the test list. Release 1.0
-passed the same way in 1,130 s.
+six targets in 1,037 s on the machine that measured this revision, each
+lane beside the others: `make lint` in 412 s (25 builds and the format of
+88 files), `make test` in 1,035 s (204 runs of 110 tests), `make elab` in
+9 s, `make mutants` in 285 s (59 mutants killed, m027 and m043 waived and
+m048, m068 and m076 proved equivalent, each with its reason in the table),
+`make coverage` in 2 s after the test runs and `make formal` in 558 s (32
+proofs and 19 deliberate test bugs). In `make test` the Verilator build of
+`tb_top` with coverage counters took 600 s, and the longest run,
+`spy_trigger_err` in the four-state simulator, took 130 s of its limit of
+900 s. The targets took 239 s (lint), 5,022 s (test), 7 s (elab), 690 s
+(mutants), 2 s (coverage) and 1,540 s (formal) of processor time. In that
+run `make coverage` reported 508 of 509 lines, because its exclusion of
+the cluster frame's CRC table function started two lines late. With the
+exclusion on the function's lines it reports 508 of 508 on the data of the
+same runs, which is the figure above. The test runner stops a Verilator
+build after an hour and a run at the limit of its line in the test list.
+Revision 3 passed the same way in 740 s and release 1.0 in 1,130 s.
 
 `.ci/run` prints the processor time of each target beside its wall time,
 and the cores, memory and load of the machine.
