@@ -11,6 +11,9 @@ rtl/chk/sfj_cal_chk.sv
 rtl/chk/sfj_tx_chk.sv
 rtl/chk/sfj_mht_chk.sv
 rtl/chk/sfj_csr_chk.sv
+rtl/chk/sfj_clu_win_chk.sv
+rtl/chk/sfj_clu_max_chk.sv
+rtl/chk/sfj_clu_tx_chk.sv
 rtl/chk/sfj_top_chk.sv
 rtl/chk/sfj_ttc_proof_chk.sv
 rtl/chk/sfj_rx_proof_chk.sv
