@@ -309,6 +309,12 @@ Test                    Seed  Stimulus
 ``suspect_reach``       42    A bad CRC at x-h-2, x+h+2, x-h-3 and x+h+3 of a jet for
                               each size, saturated towers at halo columns 5 and 22 in
                               the windows of jets at columns 7 and 20
+``plateau_wide``        89    Pairs of seed-passing towers within 2 rows and 2 columns
+                              whose window sums reach 2048 and more, under the half
+                              heights (2, 3, 4), (6, 6, 6) and (4, 5, 5): equal keys,
+                              keys apart in sum bits 11 to 16 alone, keys equal there
+                              and apart below, and keys apart in opposite directions
+                              above and below bit 11
 ``mht_random``          44    240 crossings of random physics and of the directed scenarios
                               under random tables that hold -2.0 and 2047/1024, a second
                               table set and ``SUM_THR`` swapped in, table writes with strobes
@@ -467,6 +473,53 @@ Suspect reach of x-h-1 to x+h+1                    ``suspect_reach``
 The model's own brute-force check of the maxima and lists also stops on
 the first three before the expected file is written, so those runs used a
 copy with that check turned off.
+
+Wide window sums
+~~~~~~~~~~~~~~~~
+
+The local maxima compare the key {W, central ET} in four parts of 7, 7, 7
+and 6 bits from the ET end. The top part holds sum bits 11 to 16, which
+only a window sum of 2048 or more sets.
+``plateau_wide`` places pairs of positions within 2 rows and 2 columns of
+each other whose keys are decided in that range. Both towers of a pair are
+at least 1000 (1022 at most), the seed threshold of every size is 1000, and
+the rest of both windows holds towers of 999 or less. Those fail the seed
+and impose nothing, so each pair is decided between its two positions
+alone. The windows of one pair hold no tower of another, and a crossing
+holds at most 12 pairs, so every candidate is listed at every size.
+
+==== ======================================================= =============
+Kind Keys of the pair                                        Pairs a size
+==== ======================================================= =============
+a    Equal, with W at least 2048, so the earlier one wins    6
+b    W apart in bits 11 to 16 alone                          12
+c    W bits 11 to 16 equal and above zero, and W apart in    18
+     bits 4 to 10, W apart in bits 0 to 3 alone, or W equal
+     and the central ET apart
+d    W bits 11 to 16 apart one way and bits 0 to 10 the      12
+     other, the central ET equal or apart like bits 0 to 10
+==== ======================================================= =============
+
+Kinds b, c and d are placed with the greater key in the earlier position
+and in the later one. The pairs of each size are spread over the core
+columns, all 12 offsets of a later neighbour and rows in every row group,
+with some pairs across a group boundary. The half heights (2, 3, 4),
+(6, 6, 6) and (4, 5, 5) are swapped in at the markers of a 16-crossing
+orbit, and each set holds 16 pairs of every size. W reaches bit 16 at 7x7
+and 9x9. At 5x5 it stops at bit 15, because a window of 5 by 13 towers of
+999 or less around two towers of 1022 sums to at most 64,981.
+
+The generator recomputes both keys of every pair from the towers that the
+model delivers, at the crossing's heights, and checks that they are of the
+intended kind, that the rule of :doc:`interface` (Local maxima) picks the
+intended position and that no other position that passes the seed lies
+within 2 rows and 2 columns of the pair. It fails unless the model's
+candidates hold the winner and not the other position. It prints the
+number of decisions confirmed for each kind and size, and the number
+decided in each part of the key (the highest part in which the two keys
+differ), and it fails when a part decides no pair of some size. Parts 0, 1
+and 2 decide 6 pairs a size (the central ET, sum bits 0 to 3 and sum bits
+4 to 10) and part 3 decides 24.
 
 ``register_read_edges`` was run in the four-state simulator against each
 of two copies of the model whose register reads take the value of another
@@ -783,8 +836,8 @@ Bad CRC and trailer marker flags, counters           ``lane_errors``, ``swap_bad
 False header on a stuck tower                        ``stuck_tower``                       header markers
 Window sums, clipping at the η edges                 ``eta_edge``, ``random``              model's uniform-filter check
 Local maxima: lone tower, compact jet, plateau       ``lone_tower``, ``compact_jet``,      model's brute-force maxima check,
-                                                     ``plateau``, ``review_lone_tower``,   corner cases
-                                                     ``maxima_edges``
+                                                     ``plateau``, ``review_lone_tower``,   corner cases, key decisions
+                                                     ``maxima_edges``, ``plateau_wide``
 Jets at the η edge over pileup                       ``eta_edge``, ``review_eta_edge``,    corner cases
                                                      ``maxima_edges``
 Core and halo boundary, saturated halo tower         ``core_halo``, ``suspect_reach``      corner cases
@@ -1569,7 +1622,8 @@ within 7 minutes on row 0 alone at a load of about 7. Two free bits a part
 (the top two of each) did not finish within 10 minutes over all four rows
 at the higher load, nor within 7 minutes on row 0 alone at the lower one.
 Neither runs in ``make formal``. The other key bits are compared in
-simulation only, by the order twin. The four tasks ``row0`` to ``row3``
+simulation only, by the order twin, and ``plateau_wide`` drives decisions
+in each part of the key at the top level. The four tasks ``row0`` to ``row3``
 each check the 16 positions of one row, so that Yosys drops the comparisons
 that the row does not read. The induction closes over 4 clocks, so the
 proof is unbounded. Depth 7 lets the base case reach the decisions of

@@ -142,6 +142,11 @@ Scenarios and their named seeds:
                       back, then a legal set swapped in
   tall_reset      85  reset in traffic under half heights (6, 5, 4), reads in
                       the first clock after it, square windows after the relock
+  plateau_wide    89  seed-passing pairs within 2 towers whose window sums
+                      reach 2^11 and above: equal keys, keys that differ in
+                      sum bits 11 to 16 alone, keys equal there and apart
+                      below, and keys apart in opposite directions above
+                      and below bit 11, at square and tall half heights
   full_occupancy_tall 86  as full_occupancy with every size at H 6 (K)
   accuracy_tall   87  as accuracy with every size at H 6 and jets long in
                       eta (K)
@@ -3305,6 +3310,272 @@ def confirm_tall_reset(model):
     return problems
 
 
+# Key pairs with wide window sums
+
+# Towers below the seed of 1000 fill the windows and never compete.
+KEY_SEED = 1000
+KEY_FILL = KEY_SEED - 1
+KEY_CENTRE_MAX = 1022
+KEY_TOP = 11
+# Sum bits 0 to 3 share a part of the key with the top of the centre ET
+KEY_FINE = 4
+# Lowest key bit of each part of the comparison, the centre ET in key bits 0 to 9
+KEY_PARTS = (0, 7, 14, 21)
+KEY_HEIGHT_SETS = [SQUARE_HEIGHTS, TALLEST_HEIGHTS, (4, 5, 5)]
+KEY_ORBIT = 16
+# Place of the later position B from the earlier position A, rows and columns
+KEY_OFFSETS = [(0, 1), (0, 2)] + [(rows, cols) for rows in (1, 2) for cols in range(-2, 3)]
+# Kind, winner and whether the greater sum takes one of the three highest values of bits 11
+# to 16 that its window can hold
+KEY_KINDS = [("a", "equal", False), ("a", "equal", True),
+             ("b", "earlier", False), ("b", "later", False), ("b", "earlier", True), ("b", "later", True),
+             ("c", "sum earlier", False), ("c", "sum later", True), ("c", "low sum earlier", True),
+             ("c", "low sum later", False), ("c", "centre earlier", True), ("c", "centre later", False),
+             ("d", "earlier", True), ("d", "later", False), ("d", "centre earlier", False), ("d", "centre later", True)]
+# Pairs placed by the last plateau_wide run, confirmed in the model's candidates
+KEY_INTENT = []
+
+
+def window_cells(row, col, h, height):
+    rows = range(max(row - height, 0), min(row + height, ROWS - 1) + 1)
+    return {(r, c) for r in rows for c in range(col - h, col + h + 1)}
+
+
+def key_split(total_one, total_other, only_one, only_other, common):
+    """Filler sums of the cells of one window only, of the other only and of both, or None."""
+    low = max(0, total_one - KEY_FILL * only_one, total_other - KEY_FILL * only_other)
+    high = min(KEY_FILL * common, total_one, total_other)
+    if low > high:
+        return None
+    shared = (low + high) // 2
+    return total_one - shared, total_other - shared, shared
+
+
+def key_draw(rng, kind, variant, high, winner_only, common):
+    """Window sums and centre ETs of the winner and the loser of one pair."""
+    centre = int(rng.integers(KEY_SEED, KEY_CENTRE_MAX + 1))
+    high_centre = int(rng.integers(KEY_SEED + 1, KEY_CENTRE_MAX + 1))
+    low_centre = int(rng.integers(KEY_SEED, high_centre))
+    top_cap = (KEY_FILL * (winner_only + common) + 2 * KEY_CENTRE_MAX) >> KEY_TOP
+    step_cap = max(1, KEY_FILL * winner_only >> KEY_TOP)
+    if top_cap < 1:
+        return None
+    least_top = max(1, top_cap - 2) if high else 1
+    low_bits = int(rng.integers(0, 1 << KEY_TOP))
+    if kind == "a" or (kind == "c" and variant.startswith("centre")):
+        sum_ = int(rng.integers(least_top << KEY_TOP, (top_cap + 1) << KEY_TOP))
+        if kind == "a":
+            return sum_, centre, sum_, centre
+        return sum_, high_centre, sum_, low_centre
+    if kind == "c":
+        top = int(rng.integers(least_top, top_cap + 1)) << KEY_TOP
+        if variant.startswith("low"):
+            shared = int(rng.integers(0, 1 << KEY_TOP)) >> KEY_FINE << KEY_FINE
+            high_bits = shared + int(rng.integers(1, 1 << KEY_FINE))
+            low_bits = shared + int(rng.integers(0, high_bits - shared))
+        else:
+            high_bits = int(rng.integers(1 << KEY_FINE, 1 << KEY_TOP))
+            low_bits = int(rng.integers(0, high_bits >> KEY_FINE << KEY_FINE))
+        return top + high_bits, centre, top + low_bits, centre
+    step = int(rng.integers(1, min(step_cap, top_cap) + 1))
+    top = int(rng.integers(max(step, least_top), top_cap + 1))
+    if kind == "b":
+        return top << KEY_TOP | low_bits, centre, (top - step) << KEY_TOP | low_bits, centre
+    high_bits = int(rng.integers(1, 1 << KEY_TOP))
+    low_bits = int(rng.integers(0, high_bits))
+    if variant.startswith("centre"):
+        return top << KEY_TOP | low_bits, low_centre, (top - step) << KEY_TOP | high_bits, high_centre
+    return top << KEY_TOP | low_bits, centre, (top - step) << KEY_TOP | high_bits, centre
+
+
+def key_fill(et, cells, total):
+    cells = sorted(cells)
+    base, extra = divmod(total, len(cells)) if cells else (0, 0)
+    for n, (row, col) in enumerate(cells):
+        et[row, col] = base + (n < extra)
+
+
+def key_place(rng, et, used, case, offset, h, height):
+    """Place one pair where its windows meet no other pair's; returns (A, B, winner) or None."""
+    kind, variant, high = case
+    rows, cols = offset
+    core = range(sfj_model.CORE_FIRST, sfj_model.CORE_FIRST + sfj_model.CORE_COLS)
+    places = [(row, col) for row in range(ROWS - rows) for col in core if col + cols in core]
+    start = int(rng.integers(len(places)))
+    for first in places[start:] + places[:start]:
+        second = (first[0] + rows, first[1] + cols)
+        cells_a, cells_b = window_cells(*first, h, height), window_cells(*second, h, height)
+        if any(used[cell] for cell in cells_a | cells_b):
+            continue
+        seeds = {first, second}
+        only_a, only_b = cells_a - cells_b - seeds, cells_b - cells_a - seeds
+        common = (cells_a & cells_b) - seeds
+        earlier = kind == "a" or variant.endswith("earlier")
+        winner_only, loser_only = (only_a, only_b) if earlier else (only_b, only_a)
+        for _ in range(50):
+            drawn = key_draw(rng, kind, variant, high, len(winner_only), len(common))
+            if drawn is None:
+                break
+            sum_w, centre_w, sum_l, centre_l = drawn
+            split = key_split(sum_w - centre_w - centre_l, sum_l - centre_w - centre_l, len(winner_only),
+                              len(loser_only), len(common))
+            if split is None:
+                continue
+            for cells, total in zip((winner_only, loser_only, common), split):
+                key_fill(et, cells, total)
+            winner, loser = (first, second) if earlier else (second, first)
+            et[winner], et[loser] = centre_w, centre_l
+            for cell in cells_a | cells_b:
+                used[cell] = True
+            return first, second, winner
+    return None
+
+
+def key_crossings(rng, s, heights):
+    """Crossings of key pairs of size s under a height set, with the pairs each one holds."""
+    h, height = HALF[s], heights[s]
+    offsets = list(KEY_OFFSETS)
+    rng.shuffle(offsets)
+    pending = [(case, offsets[n % len(offsets)]) for n, case in enumerate(KEY_KINDS)]
+    crossings = []
+    while pending:
+        et = empty()
+        used = np.zeros((ROWS, COLUMNS), bool)
+        pairs = []
+        for case, offset in list(pending):
+            if len(pairs) == sfj_model.LIST_LENGTH:
+                break
+            placed = key_place(rng, et, used, case, offset, h, height)
+            if placed:
+                pending.remove((case, offset))
+                pairs.append(case[:2] + placed)
+        if not pairs:
+            raise ValueError(f"plateau_wide: no pair of size {s} fits at half height {height}")
+        crossings.append((et, pairs))
+    return crossings
+
+
+def scenario_plateau_wide(sc, crossings):
+    rng = np.random.default_rng(SEEDS["plateau_wide"])
+    sets = KEY_HEIGHT_SETS
+
+    # Lock with the seed thresholds and the first height set
+    pairs = [(ORBIT_LEN, KEY_ORBIT)] + [(SEED_THR(s), KEY_SEED) for s in range(SIZES)] + height_pairs(sets[0])
+    lock = slots_for(pairs)
+    sc.__init__(sc.name, SEEDS["plateau_wide"], lock + len(sets) * KEY_ORBIT + 2)
+    configure_at_lock(sc, pairs, lock)
+    sc.swen(lock + 1, 0)
+    sc.mark(lock)
+    sc.number(lock, KEY_ORBIT)
+
+    # Swap in each height set at a marker and fill its orbit with pairs
+    KEY_INTENT.clear()
+    for n, heights in enumerate(sets):
+        first = lock + n * KEY_ORBIT
+        if n:
+            sc.mark(first)
+            swap_in(sc, height_pairs(heights), first - KEY_ORBIT + 5, first)
+        sc.note(first, f"half heights {heights}")
+        placed = [(s, et, pairs) for s in range(SIZES) for et, pairs in key_crossings(rng, s, heights)]
+        if len(placed) > KEY_ORBIT:
+            raise ValueError(f"plateau_wide: {len(placed)} crossings do not fit in an orbit")
+        for k, (s, et, pairs) in enumerate(placed):
+            sc.set_towers(first + k, pack(et))
+            sc.note(first + k, f"size {s} at half height {heights[s]}: " + ", ".join(
+                f"{kind} {variant} {first_place}-{second}" for kind, variant, first_place, second, _ in pairs))
+            KEY_INTENT.extend((sc.clock(first + k), s, heights[s]) + pair for pair in pairs)
+    sc.mark(lock + len(sets) * KEY_ORBIT)
+
+
+def key_holds(kind, variant, winner, loser):
+    """True when the keys (W, centre ET) of winner and loser are of the intended kind."""
+    (sum_w, centre_w), (sum_l, centre_l) = winner, loser
+    top_w, top_l = sum_w >> KEY_TOP, sum_l >> KEY_TOP
+    low_w, low_l = sum_w & (1 << KEY_TOP) - 1, sum_l & (1 << KEY_TOP) - 1
+    if kind == "a":
+        return sum_w == sum_l and top_w > 0 and centre_w == centre_l
+    if kind == "b":
+        return top_w > top_l and low_w == low_l and centre_w == centre_l
+    if kind == "c" and variant.startswith("centre"):
+        return sum_w == sum_l and top_w > 0 and centre_w > centre_l
+    if kind == "c" and variant.startswith("low"):
+        return top_w == top_l > 0 and low_w >> KEY_FINE == low_l >> KEY_FINE and low_w > low_l and centre_w == centre_l
+    if kind == "c":
+        return top_w == top_l > 0 and low_w >> KEY_FINE > low_l >> KEY_FINE and centre_w == centre_l
+    if variant.startswith("centre"):
+        return top_w > top_l and low_w < low_l and centre_w < centre_l
+    return top_w > top_l and low_w < low_l and centre_w == centre_l
+
+
+def confirm_plateau_wide(model):
+    problems = []
+    starts = live_by_start(model)
+    found = {(s, kind): 0 for s in range(SIZES) for kind in "abcd"}
+    deciding = {(s, part): 0 for s in range(SIZES) for part in range(len(KEY_PARTS))}
+    across = 0
+    for start, s, height, kind, variant, first, second, winner in KEY_INTENT:
+        loser = second if winner == first else first
+        where = f"crossing issued in clock {start}, size {s}, {kind} {variant} {first}-{second}"
+        index = starts.get(start)
+        if index is None:
+            problems.append(f"{where}: the crossing is not live")
+            continue
+        if crossing_heights(model, index)[s] != height:
+            problems.append(f"{where}: half height {crossing_heights(model, index)[s]}, intended {height}")
+            continue
+        config = model.configs[model.live[index].config]
+        et = corner_cases.conditioned(model.towers[index], config)[0]
+        sums = tall_sums(et, HALF[s], height)
+        seed = et >= config.seed[s]
+        keys = {place: (int(sums[place]), int(et[place])) for place in (first, second)}
+
+        # Check that the pair competes alone
+        rivals = [(r, c) for place in (first, second)
+                  for r in range(max(place[0] - 2, 0), min(place[0] + 2, ROWS - 1) + 1)
+                  for c in range(place[1] - 2, place[1] + 3)
+                  if seed[r, c] and (r, c) not in (first, second)]
+        if not (seed[first] and seed[second]) or rivals:
+            problems.append(f"{where}: seed-passing positions {sorted(set(rivals))} beside the pair, "
+                            f"seeds {bool(seed[first])} and {bool(seed[second])}")
+            continue
+
+        # Check the kind and the winner from the keys
+        if not key_holds(kind, variant, keys[winner], keys[loser]):
+            problems.append(f"{where}: keys {keys[first]} and {keys[second]} are not of the intended kind")
+            continue
+        if (first if keys[first] >= keys[second] else second) != winner:
+            problems.append(f"{where}: the keys {keys[first]} and {keys[second]} do not make {winner} the winner")
+            continue
+
+        # Check the model's candidates
+        seen = positions(model, index, s)
+        if winner not in seen or loser in seen:
+            problems.append(f"{where}: candidates hold {winner} {winner in seen} and {loser} {loser in seen}")
+            continue
+        for size in range(SIZES):
+            if len(model.results[index][size]) > sfj_model.LIST_LENGTH:
+                problems.append(f"{where}: {len(model.results[index][size])} candidates of size {size}")
+        found[s, kind] += 1
+        across += first[0] // 4 != second[0] // 4
+
+        # Count the part of the key that decides
+        apart = (keys[first][0] << 10 | keys[first][1]) ^ (keys[second][0] << 10 | keys[second][1])
+        if apart:
+            deciding[s, sum(apart >> low > 0 for low in KEY_PARTS[1:])] += 1
+    for s in range(SIZES):
+        counts = ", ".join(f"{kind} {found[s, kind]}" for kind in "abcd")
+        parts = ", ".join(f"{deciding[s, part]}" for part in range(len(KEY_PARTS)))
+        print(f"gen_scenario: size {s}: key decisions {counts}; decided in parts 0 to 3: {parts}", flush=True)
+        problems += [f"size {s}: no decision in part {part} of the key" for part in range(len(KEY_PARTS))
+                     if not deciding[s, part]]
+    print(f"gen_scenario: {across} pairs across a row-group boundary", flush=True)
+    for s in range(SIZES):
+        intended = sum(1 for case in KEY_INTENT if case[1] == s)
+        if sum(found[s, kind] for kind in "abcd") != intended:
+            problems.append(f"size {s}: {sum(found[s, kind] for kind in 'abcd')} of {intended} pairs confirmed")
+    return problems
+
+
 SCENARIOS = {
     "basic": scenario_basic,
     "random": scenario_random,
@@ -3358,6 +3629,10 @@ SCENARIOS = {
     "counters_saturate_long": scenario_counters_saturate_long,
 }
 SEEDS = {name: number for number, name in enumerate(SCENARIOS, 1)}
+
+# Key pairs, with a seed of their own
+SCENARIOS["plateau_wide"] = scenario_plateau_wide
+SEEDS["plateau_wide"] = 89
 
 # Elongated windows, with seeds of their own
 TALL_SCENARIOS = {
@@ -3477,6 +3752,10 @@ TALL_CASES = {
     "tall_reset": confirm_tall_reset,
 }
 
+KEY_CASES = {
+    "plateau_wide": confirm_plateau_wide,
+}
+
 
 def _purposes():
     """One line per scenario, taken from the table in the module docstring."""
@@ -3583,16 +3862,18 @@ def main():
             return 1
         print(f"gen_scenario: missing-HT cases of {args.scenario} found in the model", flush=True)
 
-    # Confirm the elongated-window cases in the model
-    if args.scenario in TALL_CASES:
-        print(f"gen_scenario: running the model on {args.out} for the elongated-window cases", flush=True)
+    # Confirm the elongated-window cases and the key pairs in the model
+    for table, what in ((TALL_CASES, "elongated-window cases"), (KEY_CASES, "key decisions")):
+        if args.scenario not in table:
+            continue
+        print(f"gen_scenario: running the model on {args.out} for the {what}", flush=True)
         model = sfj_model.Model(sfj_events.read(args.out), log=lambda text: None).run()
-        problems = TALL_CASES[args.scenario](model)
+        problems = table[args.scenario](model)
         for text in problems:
             print(f"gen_scenario: ERROR: {args.scenario}: {text}", flush=True)
         if problems:
             return 1
-        print(f"gen_scenario: elongated-window cases of {args.scenario} found in the model", flush=True)
+        print(f"gen_scenario: {what} of {args.scenario} found in the model", flush=True)
     return 0
 
 
