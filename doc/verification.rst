@@ -521,6 +521,12 @@ differ), and it fails when a part decides no pair of some size. Parts 0, 1
 and 2 decide 6 pairs a size (the central ET, sum bits 0 to 3 and sum bits
 4 to 10) and part 3 decides 24.
 
+A copy of ``sfj_lmax_size`` with the comparison of part 3 reversed, a
+deliberate test bug (``lmax_top_reversed`` of the proof list), was run with
+``plateau`` and ``plateau_wide`` in the four-state simulator. ``plateau``
+passes on it. ``plateau_wide`` fails on it, with jet frames that differ
+from the model's and the order checker's assertion firing.
+
 ``register_read_edges`` was run in the four-state simulator against each
 of two copies of the model whose register reads take the value of another
 clock than the setup phase, deliberate test bugs. Both runs failed, on
