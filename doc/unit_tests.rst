@@ -9,9 +9,7 @@ decision (``sfj_clu_win`` and ``sfj_clu_max``), the cluster sort
 drives its unit at the unit timing of :doc:`microarchitecture`, with the
 token beside the data, and compares every output clock with a reference
 written in the testbench from :doc:`interface`. The references are plain
-behavioural code and share nothing with the RTL. Two testbenches place a
-group in another slot than the block does, as listed under
-`Known limitations`_.
+behavioural code and share nothing with the RTL.
 
 Every testbench draws its stimulus from a generator of its own, seeded by
 ``+seed``, so that Verilator and the four-state simulator see the same
@@ -52,7 +50,8 @@ with ``$error``.
      - ``sfj_clu_sort``
      - 600
      - 400 crossings, 100,000 comparisons, 200 list groups with 16
-       candidates, list neighbours of equal ET ordered by row and by column
+       candidates, list neighbours of equal ET ordered by row and by column,
+       400 lists checked with the token of slot 11
    * - ``dv/unit/sort/tb_clu_tx.sv``
      - ``sfj_clu_tx``
      - 2,000
@@ -224,20 +223,20 @@ with a candidate and that no two such anchors are neighbours.
 Cluster sort
 ------------
 
-``sfj_clu_sort`` gets anchor groups in slots 2 to 11, as the jet sort
-testbench sends row groups. For each group and list the candidate positions
-are random up to 16, empty, the densest legal pattern (every second anchor
-of anchor rows 0 and 2 of the group, 16 in all), 16 random positions, or
-the two ends of the vector and a few more. The first five crossings use one
-pattern throughout, and later groups draw it at random. The ET of a
-cluster is random (a quarter of them 0 to 3), equal within the group,
-between 0 and 2, or only 0 and 8191. In a sixth of the crossings every
-cluster takes one ET chosen for the crossing, and in another sixth that ET
-or one or two above it, so that many clusters of different groups tie. The
-isolated, saturated and bad bits are random. A fifth of the crossings
-follow one to four idle clocks. Beside a token without ``gvalid`` the unit
-gets random ET and flags with the candidate bits zero, because the
-compactor's bound checker requires it.
+``sfj_clu_sort`` gets anchor group j in slot j+1 (slots 1 to 10), as
+``sfj_clu_max`` sends it in the block. For each group and list the
+candidate positions are random up to 16, empty, the densest legal pattern
+(every second anchor of anchor rows 0 and 2 of the group, 16 in all), 16
+random positions, or the two ends of the vector and a few more. The first
+five crossings use one pattern throughout, and later groups draw it at
+random. The ET of a cluster is random (a quarter of them 0 to 3), equal
+within the group, between 0 and 2, or only 0 and 8191. In a sixth of the
+crossings every cluster takes one ET chosen for the crossing, and in
+another sixth that ET or one or two above it, so that many clusters of
+different groups tie. The isolated, saturated and bad bits are random. A
+fifth of the crossings follow one to four idle clocks. Beside a token
+without ``gvalid`` the unit gets random ET and flags with the candidate
+bits zero, because the compactor's bound checker requires it.
 
 The compactor's 16 slots are checked three clocks later
 (``SFJ_LAT_COMPACT``) against the candidates in raster order, with every
@@ -246,10 +245,12 @@ from the group and ET) and zero in every unused slot. The lists are checked
 14 clocks after each group (``SFJ_LAT_CLU_SORT``) against the best 12 of
 all clusters of the crossing up to the last odd group, found by repeated
 search (ET descending, then lower row, then lower column), with empty
-entries zero, and must be empty after group 0. The token is checked at
-both taps, and no valid token may leave the unit outside a crossing. The testbench
-counts the list neighbours with equal ET that are ordered by row and those
-ordered by column, and needs both.
+entries zero, and must be empty after group 0. The list is also checked
+with the token of slot 11, in which ``sfj_clu_tx`` copies it, and must
+still hold the list after group 9. The token is checked at both taps, and
+no valid token may leave the unit outside a crossing. The testbench counts
+the list neighbours with equal ET that are ordered by row and those ordered
+by column, and needs both.
 
 Cluster frame
 -------------
@@ -259,22 +260,28 @@ the pipeline and is cleared in reset like every token stage. The TTC token
 enters it at P+9+s, and each input is taken from the tap at which the block
 presents it:
 
-========================= ============== ======================================
-Input                     Tap (clocks)   Clock in the block
-========================= ============== ======================================
-Candidates                11             P+20+s
-Lane flags (slot 0)       12             P+21
-Lists                     25             P+34+s
-Jet token of ``sfj_tx``   31             P+40+s
-========================= ============== ======================================
+========================= ============== ============== =======================
+Input                     Tap (clocks)   Clock          Group in slot s
+========================= ============== ============== =======================
+Candidates                11             P+20+s         s-1
+Lane flags (slot 0)       12             P+21           none
+Lists                     25             P+34+s         s-1
+Jet token of ``sfj_tx``   31             P+40+s         s-2
+========================= ============== ============== =======================
 
-The list tap adds ``SFJ_LAT_CLU_SORT`` to the candidate tap, and the jet
-tap adds ``SFJ_LAT_COMPACT``, ``SFJ_LAT_PU``, ``SFJ_LAT_CAL``,
-``SFJ_LAT_BITONIC`` and ``SFJ_LAT_MERGE``. Every input shows its
-crossing's data only in its own clocks and random values elsewhere, so a
-read in a wrong clock shows in the frame. The candidates of a group come
-with its token, the final lists with the list token of slot 11, and the
-flags with ``s_flags_valid`` at the flags tap.
+The rx token is one clock behind the TTC token, and rx flags a crossing
+eleven clocks after its rx token of slot 0. The other taps are sums of the
+stage defines and follow a change of any of them. The sat tap is
+``SFJ_LAT_COND`` and ``SFJ_LAT_SAT`` behind the rx token. The candidate tap
+adds ``SFJ_LAT_CLU_WIN`` and ``SFJ_LAT_CLU_MAX``, and the list tap adds
+``SFJ_LAT_CLU_SORT`` to it. The jet tap adds the depths of lbuf, win, lmax,
+the compactor, pu, cal, the sorter and the merge to the sat tap. Each tap
+rewrites ``gvalid`` and ``group`` of the token as its path does in the
+block, with anchor group j in slot j+1 and row group j in slot j+2. Every
+input shows its crossing's data only in its own clocks and random values
+elsewhere, so a read in a wrong clock shows in the frame. The candidates of
+a group come with its token, the final lists with the list token of slot
+11, and the flags with ``s_flags_valid`` at the flags tap.
 
 Each crossing has lane flags of at most one kind: none in a quarter of the
 crossings, and otherwise one EM lane, one hadronic lane or random lanes of
@@ -306,22 +313,13 @@ It counts whole frames and frames that a reset cut.
 Known limitations
 -----------------
 
-* ``tb_clu_sort`` and ``tb_clu_tx`` send anchor groups in slots 2 to 11,
-  the slots of the jet path. In the block ``sfj_clu_max`` sends them in
-  slots 1 to 10. The compactor, the merge and the counts of ``sfj_clu_tx``
-  read the group number and ``gvalid``, not the slot, and ``sfj_clu_tx``
-  takes the lists with the slot-11 token, which both timings give. The
-  slot timing of the cluster path inside the block is therefore not
-  exercised by these two testbenches.
-* ``tb_clu_tx`` places the candidates at a fixed tap of 11 clocks, the tap
-  of lmax. It does not follow ``SFJ_LAT_CLU_WIN`` or ``SFJ_LAT_CLU_MAX``,
-  so it cannot show the dependence of the token delay on those defines
-  that :doc:`microarchitecture` describes under "Cluster frame".
+* ``tb_clu_sort`` and ``tb_clu_tx`` send anchor groups in slots 1 to 10
+  only, as the block does. No other placement is driven, because neither
+  :doc:`interface` nor :doc:`microarchitecture` states that the units
+  accept one.
 * The frame clocks of ``tb_clu_tx`` are compared with ``sfj_tx`` of the
   design. The frame start is also checked against the testbench's own
   token line, which does not depend on the design.
-* ``tb_clu``, ``tb_clu_sort`` and ``tb_clu_tx`` are not listed in
-  ``dv/tests/tests.txt``, so ``make test`` does not run them.
 
 Running
 -------
@@ -357,6 +355,7 @@ Plusarg                Meaning
 ``+max_clocks=N``      Watchdog limit in clocks
 ====================== =================================================
 
-``make test`` runs ``unit_rx``, ``unit_lmax`` and ``unit_sort``, which
-``dv/tests/tests.txt`` lists with their file lists. The cluster testbenches
-are run by hand.
+``make test`` runs all six testbenches, which ``dv/tests/tests.txt`` lists
+with their file lists as ``unit_rx``, ``unit_lmax``, ``unit_sort``,
+``unit_clu``, ``unit_clu_sort`` and ``unit_clu_tx``. ``unit_lmax`` runs in
+the four-state simulator alone and the others in both simulators.

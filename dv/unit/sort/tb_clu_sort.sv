@@ -20,6 +20,8 @@ module tb_clu_sort;
   localparam int MIN_CROSSINGS = 400;
   localparam int MIN_CHECKS = 100000;
   localparam int MIN_FULL_GROUPS = 200;
+  localparam int FIRST_GROUP_SLOT = 1;
+  localparam int LIST_COPY_SLOT = 11;
   localparam int MAX_REPORTS = 10;
   localparam int RING = 64;
 
@@ -86,6 +88,7 @@ module tb_clu_sort;
   int unsigned compact_records = 0;
   int unsigned list_entries = 0;
   int unsigned full_groups = 0;
+  int unsigned copied_lists = 0;
   int unsigned row_ties = 0;
   int unsigned column_ties = 0;
   string test_name;
@@ -231,22 +234,24 @@ module tb_clu_sort;
   endtask
 
   // Drive one slot
-  // The unit takes the token of sfj_clu_max, with anchor groups in slots 2
-  // to 11. Data beside a token without gvalid is random apart from the
+  // The unit takes the token of sfj_clu_max, with anchor group j in slot
+  // j+1. Data beside a token without gvalid is random apart from the
   // candidate bits, which the compactor's bound checker requires clear.
   task automatic drive_slot(input logic valid, input int slot, input logic [11:0] xnum,
                             input logic [3:0] extra, input int position_pattern,
                             input int et_pattern);
     logic [TOK_W-1:0] tok;
     logic gvalid;
+    int group;
     tok = '0;
-    gvalid = valid && slot >= 2;
+    group = slot - FIRST_GROUP_SLOT;
+    gvalid = valid && group >= 0 && group < `SFJ_GROUPS;
     tok[`SFJ_TOK_VALID] = valid;
     tok[`SFJ_TOK_FIRST] = valid && slot == 0;
     tok[`SFJ_TOK_SWAP] = valid && extra[0];
     tok[`SFJ_TOK_GVALID] = gvalid;
     tok[`SFJ_TOK_SLOT] = valid ? 4'(slot) : 4'd0;
-    tok[`SFJ_TOK_GROUP] = gvalid ? 4'(slot - 2) : 4'd0;
+    tok[`SFJ_TOK_GROUP] = gvalid ? 4'(group) : 4'd0;
     tok[`SFJ_TOK_XNUM] = valid ? xnum : 12'd0;
     tok[`SFJ_TOK_SPY_REC] = valid && extra[1];
     tok[`SFJ_TOK_SPY_SLOT] = valid ? {extra[3:2], extra[0]} : 3'd0;
@@ -254,11 +259,10 @@ module tb_clu_sort;
     if (gvalid) begin
       logic [LISTS*SLOTS*CR_W-1:0] slots_next;
       logic [ LISTS*LIST*CR_W-1:0] list_next;
-      drive_group(slot - 2, position_pattern, et_pattern, slots_next, list_next);
-      if (slot % 2 == 1) list_shown = list_next;
-      else if (slot == 2) list_shown = '0;
+      drive_group(group, position_pattern, et_pattern, slots_next, list_next);
+      if (group % 2 == 1) list_shown = list_next;
+      else if (group == 0) list_shown = '0;
       compact_expected[(cycle+COMPACT_LATENCY)%RING] = slots_next;
-      list_expected[(cycle+SORT_LATENCY)%RING] = list_shown;
     end else begin
       logic [LISTS*CORE*ET_W-1:0] et;
       logic [LISTS*CORE-1:0] flags;
@@ -276,6 +280,7 @@ module tb_clu_sort;
     compact_tok_expected[(cycle+COMPACT_LATENCY)%RING] = tok;
     list_due[(cycle+SORT_LATENCY)%RING] = 1'b1;
     list_tok_expected[(cycle+SORT_LATENCY)%RING] = tok;
+    list_expected[(cycle+SORT_LATENCY)%RING] = list_shown;
   endtask
 
   // Compare the outputs of this clock
@@ -311,7 +316,12 @@ module tb_clu_sort;
       list_due[index] = 1'b0;
       checks++;
       if (m_tok !== tok) fail(0, $sformatf("token %h, expected %h", m_tok, tok));
-      if (tok[`SFJ_TOK_GVALID]) begin
+
+      // Check the list with every group, and the held list with the token
+      // of slot 11, where sfj_clu_tx takes its copy
+      if (tok[`SFJ_TOK_GVALID] ||
+          (tok[`SFJ_TOK_VALID] && tok[`SFJ_TOK_SLOT] == 4'(LIST_COPY_SLOT))) begin
+        if (!tok[`SFJ_TOK_GVALID]) copied_lists++;
         for (int l = 0; l < LISTS; l++)
         for (int i = 0; i < LIST; i++) begin
           logic [CR_W-1:0] seen = m_list[(l*LIST+i)*CR_W+:CR_W];
@@ -320,8 +330,9 @@ module tb_clu_sort;
           if (want[`SFJ_CR_VALID]) list_entries++;
           if (seen !== want)
             fail(2, $sformatf(
-                 "crossing %h group %0d list %0d entry %0d: %h, expected %h",
+                 "crossing %h slot %0d group %0d list %0d entry %0d: %h, expected %h",
                  tok[`SFJ_TOK_XNUM],
+                 tok[`SFJ_TOK_SLOT],
                  tok[`SFJ_TOK_GROUP],
                  l,
                  i,
@@ -414,18 +425,21 @@ module tb_clu_sort;
 
     for (int i = 0; i < CHECK_KINDS; i++)
     if (kind_errors[i] != 0) $display("tb_clu_sort: %0d %s errors", kind_errors[i], kind_name[i]);
-    $display("tb_clu_sort: %0d crossings, %0d compacted records, %0d list entries, %0d checks",
-             crossings, compact_records, list_entries, checks);
+    $display(
+        "tb_clu_sort: %0d crossings, %0d compacted records, %0d list entries, %0d lists at slot %0d, %0d checks",
+        crossings, compact_records, list_entries, copied_lists, LIST_COPY_SLOT, checks);
     $display(
         "tb_clu_sort: %0d list groups of %0d candidates, %0d ties in ET settled by row, %0d by column",
         full_groups, BOUND, row_ties, column_ties);
     if (errors == 0 && crossings >= MIN_CROSSINGS && checks >= MIN_CHECKS &&
-        full_groups >= MIN_FULL_GROUPS && row_ties > 0 && column_ties > 0) begin
+        copied_lists >= MIN_CROSSINGS && full_groups >= MIN_FULL_GROUPS && row_ties > 0 &&
+        column_ties > 0) begin
       $display("TEST PASSED %s", test_name);
     end else begin
       $error(
-          "tb_clu_sort: %0d errors, %0d crossings, %0d checks, %0d full groups, %0d and %0d ties",
-          errors, crossings, checks, full_groups, row_ties, column_ties);
+          "tb_clu_sort: %0d errors, %0d crossings, %0d checks, %0d lists at slot %0d, %0d full groups, %0d and %0d ties",
+          errors, crossings, checks, copied_lists, LIST_COPY_SLOT, full_groups, row_ties,
+          column_ties);
     end
     $finish;
   end

@@ -24,17 +24,23 @@ module tb_clu_tx;
   localparam int MAX_REPORTS = 10;
 
   // Clocks of each input after the crossing's token leaves the TTC
-  // The TTC issues slot s at P+9+s. The cluster candidates leave
-  // sfj_clu_max at P+20+s as lmax's output does, the flags leave rx at
-  // P+21 beside slot 0 there, and the jet token reaches tx after the
-  // compactor, pu, cal and the merge.
-  localparam int CAND_TAP = 11;
-  localparam int FLAGS_TAP = CAND_TAP + 1;
+  // The TTC issues slot s at P+9+s and rx passes its token a clock later.
+  // rx flags a crossing at P+21, eleven clocks after the rx token of its
+  // slot 0.
+  localparam int RX_TAP = 1;
+  localparam int SAT_TAP = RX_TAP + `SFJ_LAT_COND + `SFJ_LAT_SAT;
+  localparam int FLAGS_TAP = RX_TAP + 11;
+  localparam int CAND_TAP = SAT_TAP + `SFJ_LAT_CLU_WIN + `SFJ_LAT_CLU_MAX;
   localparam int LIST_TAP = CAND_TAP + `SFJ_LAT_CLU_SORT;
-  localparam int CAL_TAP = CAND_TAP + `SFJ_LAT_COMPACT + `SFJ_LAT_PU + `SFJ_LAT_CAL;
+  localparam int LMAX_TAP = SAT_TAP + `SFJ_LAT_LBUF + `SFJ_LAT_WIN + `SFJ_LAT_LMAX;
+  localparam int CAL_TAP = LMAX_TAP + `SFJ_LAT_COMPACT + `SFJ_LAT_PU + `SFJ_LAT_CAL;
   localparam int JET_TAP = CAL_TAP + `SFJ_LAT_BITONIC + `SFJ_LAT_MERGE;
   localparam int TAPS = JET_TAP + 3;
   localparam int RING = 64;
+
+  // Slot of group 0 in the cluster and jet paths after their look-ahead
+  localparam int CLUSTER_FIRST_SLOT = 1;
+  localparam int JET_FIRST_SLOT = 2;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -54,11 +60,20 @@ module tb_clu_tx;
 
   always_comb tok_line[0] = ttc_tok;
 
-  wire [TOK_W-1:0] cand_tok = tok_line[CAND_TAP];
+  // Label the groups of a tap as its path does
+  function automatic logic [TOK_W-1:0] label(input logic [TOK_W-1:0] tok, input int first_slot);
+    int group;
+    group = int'(tok[`SFJ_TOK_SLOT]) - first_slot;
+    label = tok;
+    label[`SFJ_TOK_GVALID] = tok[`SFJ_TOK_VALID] && group >= 0 && group < GROUPS;
+    label[`SFJ_TOK_GROUP] = label[`SFJ_TOK_GVALID] ? 4'(group) : 4'd0;
+  endfunction
+
+  wire [TOK_W-1:0] cand_tok = label(tok_line[CAND_TAP], CLUSTER_FIRST_SLOT);
   wire [TOK_W-1:0] flags_tok = tok_line[FLAGS_TAP];
-  wire [TOK_W-1:0] list_tok = tok_line[LIST_TAP];
-  wire [TOK_W-1:0] cal_tok = tok_line[CAL_TAP];
-  wire [TOK_W-1:0] jet_tok = tok_line[JET_TAP];
+  wire [TOK_W-1:0] list_tok = label(tok_line[LIST_TAP], CLUSTER_FIRST_SLOT);
+  wire [TOK_W-1:0] cal_tok = label(tok_line[CAL_TAP], JET_FIRST_SLOT);
+  wire [TOK_W-1:0] jet_tok = label(tok_line[JET_TAP], JET_FIRST_SLOT);
 
   // Inputs of the unit
   logic [LISTS*CORE-1:0] s_cand;
@@ -465,9 +480,9 @@ module tb_clu_tx;
         tok = '0;
         tok[`SFJ_TOK_VALID] = 1'b1;
         tok[`SFJ_TOK_FIRST] = slot == 0;
-        tok[`SFJ_TOK_GVALID] = slot >= 2;
+        tok[`SFJ_TOK_GVALID] = slot < GROUPS;
         tok[`SFJ_TOK_SLOT] = 4'(slot);
-        tok[`SFJ_TOK_GROUP] = slot >= 2 ? 4'(slot - 2) : 4'd0;
+        tok[`SFJ_TOK_GROUP] = slot < GROUPS ? 4'(slot) : 4'd0;
         tok[`SFJ_TOK_XNUM] = xnum;
         ttc_tok = tok;
         if (slot == reset_at) begin
