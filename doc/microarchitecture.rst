@@ -356,15 +356,13 @@ standing for its ``SFJ_LAT_`` define:
 .. code-block:: text
 
    DELAY = (LBUF + WIN + LMAX + COMPACT + PU + CAL + BITONIC + MERGE)
-         - (LBUF + WIN + LMAX + CLU_SORT)
+         - (CLU_WIN + CLU_MAX + CLU_SORT)
          = 25 - 19 = 6
 
-The second term takes clu_win and clu_max together as deep as lbuf, win
-and lmax together. That holds today, because ``SFJ_LAT_CLU_WIN`` +
-``SFJ_LAT_CLU_MAX`` = 5 = ``SFJ_LAT_LBUF`` + ``SFJ_LAT_WIN`` +
-``SFJ_LAT_LMAX``. The expression does not read the two cluster defines, so
-a change to either must keep that sum, or the delay must be changed with
-it. An elaboration check stops a delay outside 1 to 9, which the list copy
+The first term is the depth of the jet path from the tables to the merged
+list, and the second that of the cluster path from the same tables to its
+list, so a change of any stage define keeps the two frames in the same
+clocks. An elaboration check stops a delay outside 1 to 9, which the list copy
 below cannot cover.
 
 ============== =============== =============================================
