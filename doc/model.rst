@@ -25,6 +25,16 @@ the outcome open (see `Cases the model refuses`_), and with a Python error
 when one of its own checks fails. A 10,000-crossing file at full occupancy
 takes about 20 s.
 
+A file in which no frame leaves is valid. This is the case when no orbit
+marker locks the block, when a reset comes before the first beat of every
+issued frame, or when the file has no slot at all. The model then writes an
+expected file with the title, its summary comment and the responses alone,
+and exits with status 0. It skips the checks against its second
+implementation (see `Independent checks`_) and says so, because they would
+compare nothing. The testbench then fails on any frame, and it also fails
+when the expected file lists no record at all, so you need at least one APB
+transfer for such a run to pass.
+
 Event file
 ----------
 
@@ -365,6 +375,9 @@ Scenario                Content
                         of ``STATUS`` and ``CROSSING``, at the edges of the spy
                         windows below, and right before and after ``SPY_CTRL`` and
                         ``SPY_PLAY`` writes
+``no_crossing``         Register accesses, ``CTRL`` commands, ``ARM``, ``STOP`` and a
+                        reset while faulty lane frames arrive and no orbit marker
+                        comes, so no crossing is issued and no frame leaves
 ======================= ==========================================================
 
 ``counters_saturate_long`` counts ``MISM_CNT`` of every lane from zero to
@@ -413,7 +426,8 @@ Scenario          Confirmed at every size
 ``full_occupancy`` and ``mht_swap`` also check, while they generate each
 crossing, that every core column holds a tower at or above the seed with no
 other such tower within 2 rows and 2 columns, which makes it a candidate at
-every size.
+every size. For ``no_crossing`` the generator runs the model and fails when
+it issues a crossing or gives no APB response.
 
 Accuracy
 --------

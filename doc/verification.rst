@@ -280,6 +280,11 @@ Test                    Seed  Stimulus
                               playback), ``SPY_TAG`` after each freeze and ``STOP``, and
                               ``SPY_CTRL`` and ``SPY_PLAY`` right before a write and in the
                               clock after it completes; transfers back to back
+``no_crossing``         89    Register writes and reads, ``SWAP_REQ``, ``RESYNC``, both
+                              clears, ``ARM``, ``STOP`` and a reset while lane frames with
+                              jets and faults arrive and no orbit marker comes, so no
+                              crossing is issued; the lane counters read 0 and no frame
+                              may leave
 ``review_lone_tower``   21    A lone tower of 1023 at row 20, column 12
 ``review_eta_edge``     22    A tower of 200 at row 0 over pileup, seed threshold 20
 ``review_badcrc_reach`` 23    A bad CRC on lane 14 beside a jet at column 12
@@ -811,6 +816,7 @@ Reset in traffic, access and marker right after      ``reset_mid``, ``reset_fram
 Reset while a frame is on the pins (cut frame)       ``reset_frame``, ``reset_spy``,       frames cut by reset, monitor
                                                      ``reset_apb``                         reset checks
 Registers and spy idle after reset                   ``reset_frame``, ``reset_spy``
+No crossing while unlocked, lanes and registers      ``no_crossing``                       monitor, no frame expected
 Reset during spy capture and playback                ``reset_spy``
 APB transfer cut by reset                            ``reset_apb``                         monitor reset checks
 Active configuration after reset                     ``reset_config``

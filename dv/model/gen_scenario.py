@@ -145,6 +145,10 @@ Scenarios and their named seeds:
   full_occupancy_tall 86  as full_occupancy with every size at H 6 (K)
   accuracy_tall   87  as accuracy with every size at H 6 and jets long in
                       eta (K)
+  no_crossing     89  register writes and reads, SWAP_REQ, RESYNC, both
+                      clears, ARM and STOP and a reset while faulty lane
+                      frames arrive and no orbit marker locks the block,
+                      so that no crossing is issued and no frame leaves
   counters_saturate_long  50  crossing mismatches on every lane in 65,600
                               crossings, MISM_CNT stopping at 65535 (K)
 """
@@ -3305,6 +3309,78 @@ def confirm_tall_reset(model):
     return problems
 
 
+# Registers without a crossing
+
+def scenario_no_crossing(sc, crossings):
+    sc.__init__(sc.name, SEEDS["no_crossing"], 210)
+    rng = sc.rng
+    events = sc.events
+
+    # Send lane frames with jets and faults, and never an orbit marker
+    sc.number(0)
+    for k in range(sc.slots):
+        et = pileup(rng, 0.5)
+        compact_jet(et, int(rng.integers(0, 40)), int(rng.integers(6, 22)), 300, 60)
+        sc.set_towers(k, pack(et))
+    events.skew[:] = rng.integers(0, 7, events.skew.shape)
+    events.off[:, 3] = True
+    events.crcbad[:, 5] = True
+    events.hdrm[:, 9] = 0x00
+    events.hdrx[:, 11] = 7
+    events.trlm[:, 13] = 0x00
+    sc.swen(0, 1)
+    sc.note(0, "lane frames with jets, lanes 3, 5, 9, 11 and 13 faulty, swap_enable high, no orbit marker")
+
+    # Read the status, counters and spy registers while unlocked
+    status = [0x0000, CTRL, STATUS, ORBIT_LEN, CROSSING, ORBIT_COUNT, LATENCY, MARKER_ERRORS]
+    counters = [MISS_CNT(i) for i in range(LANES)] + [MISM_CNT(i) for i in range(LANES)]
+    counters += [CRC_CNT(i) for i in range(LANES)]
+    spy = [SPY_CTRL, SPY_CMD, SPY_STATUS, SPY_PLAY] + [SPY_TAG(i) for i in range(8)]
+    clock = sc.reads(sc.clock(0), status + counters + spy)
+
+    # Write part of the configuration and read it back
+    pairs = [(NOISE_THR, 3), (PU_CAP, 40), (SEED_THR(1), 25), (SUM_THR(2), 300), (CNT_THR(0, 3), 900),
+             (ET_EDGE(1, 4), 0x155AA), (MASK(4), int(rng.integers(0, 1 << 32))), (COEF(2, 9, 7), 0x810),
+             (MHT_COS(5), 0x801), (MHT_SIN(10), 0x7FF), (WIN_HEIGHT, win_height((5, 4, 6))),
+             (EG_THR, 0x123), (TAU_EM_ISO, 0x2AAA), (ORBIT_LEN, 20), (SPY_CTRL, spy_ctrl(4, 9)),
+             (SPY_PLAY, spy_play(2, 3, 5))]
+    clock = sc.writes(sc.free(clock), pairs)
+    clock = sc.reads(sc.free(clock), [addr for addr, _ in pairs])
+    sc.note(sc.events.locate(clock)[0], "configuration written and read back")
+
+    # Request a swap, a resync and both clears, none of which issues a crossing
+    for bits in (SWAP_REQ, RESYNC, LAT_CLEAR, CNT_CLEAR):
+        clock = sc.write(sc.free(clock), CTRL, bits)
+        clock = sc.reads(sc.free(clock + 4), [STATUS, CROSSING, ORBIT_COUNT, LATENCY, MARKER_ERRORS,
+                                              MISS_CNT(3), CRC_CNT(5), MISM_CNT(HAD_LANE0 + 11)])
+
+    # Arm the spy, which finds no crossing to record, then stop it
+    clock = sc.write(sc.free(clock), SPY_CMD, ARM)
+    clock = sc.reads(sc.free(clock + 4), [SPY_STATUS])
+    clock = sc.reads(sc.free(clock + 60), [SPY_STATUS, STATUS])
+    clock = sc.write(sc.free(clock), SPY_CMD, STOP)
+    clock = sc.reads(sc.free(clock + 4), [SPY_STATUS] + [SPY_TAG(i) for i in range(8)])
+    clock = sc.reads(sc.free(clock), counters)
+
+    # Reset with the swap pending, then read the reset values in the first clock after it
+    slot = sc.events.locate(clock)[0] + 2
+    sc.reset_at(slot, 4, 6)
+    sc.note(slot, "reset with a swap pending and the spy frozen")
+    clock = sc.reads(sc.clock(slot, 10), [STATUS, SPY_STATUS] + [addr for addr, _ in pairs] + status)
+    clock = sc.reads(sc.free(clock), counters[::7])
+    if sc.events.locate(clock)[0] >= sc.slots - 2:
+        raise ValueError("no_crossing: reads do not fit")
+
+
+def confirm_no_crossing(model):
+    problems = []
+    if model.crossings:
+        problems.append(f"the model issues {len(model.crossings)} crossings")
+    if not model.responses:
+        problems.append("the model gives no APB response to compare")
+    return problems
+
+
 SCENARIOS = {
     "basic": scenario_basic,
     "random": scenario_random,
@@ -3372,6 +3448,8 @@ TALL_SCENARIOS = {
 }
 SCENARIOS.update({name: function for name, (function, _) in TALL_SCENARIOS.items()})
 SEEDS.update({name: seed for name, (_, seed) in TALL_SCENARIOS.items()})
+SCENARIOS["no_crossing"] = scenario_no_crossing
+SEEDS["no_crossing"] = 89
 
 # Corner cases that the model must find in a scenario, at every window size
 CORNER_CASES = {
@@ -3477,6 +3555,10 @@ TALL_CASES = {
     "tall_reset": confirm_tall_reset,
 }
 
+QUIET_CASES = {
+    "no_crossing": confirm_no_crossing,
+}
+
 
 def _purposes():
     """One line per scenario, taken from the table in the module docstring."""
@@ -3572,27 +3654,18 @@ def main():
         print(f"gen_scenario: ERROR: {args.scenario} misses a corner case", flush=True)
         return 1
 
-    # Confirm the missing-HT cases in the model
-    if args.scenario in MHT_CASES:
-        print(f"gen_scenario: running the model on {args.out} for the missing-HT cases", flush=True)
+    # Confirm the missing-HT, elongated-window and no-crossing cases in the model
+    for kind, cases in (("missing-HT", MHT_CASES), ("elongated-window", TALL_CASES), ("no-crossing", QUIET_CASES)):
+        if args.scenario not in cases:
+            continue
+        print(f"gen_scenario: running the model on {args.out} for the {kind} cases", flush=True)
         model = sfj_model.Model(sfj_events.read(args.out), log=lambda text: None).run()
-        problems = MHT_CASES[args.scenario](model)
+        problems = cases[args.scenario](model)
         for text in problems:
             print(f"gen_scenario: ERROR: {args.scenario}: {text}", flush=True)
         if problems:
             return 1
-        print(f"gen_scenario: missing-HT cases of {args.scenario} found in the model", flush=True)
-
-    # Confirm the elongated-window cases in the model
-    if args.scenario in TALL_CASES:
-        print(f"gen_scenario: running the model on {args.out} for the elongated-window cases", flush=True)
-        model = sfj_model.Model(sfj_events.read(args.out), log=lambda text: None).run()
-        problems = TALL_CASES[args.scenario](model)
-        for text in problems:
-            print(f"gen_scenario: ERROR: {args.scenario}: {text}", flush=True)
-        if problems:
-            return 1
-        print(f"gen_scenario: elongated-window cases of {args.scenario} found in the model", flush=True)
+        print(f"gen_scenario: {kind} cases of {args.scenario} found in the model", flush=True)
     return 0
 
 

@@ -312,8 +312,9 @@ def lane_frames(events):
 
 def lane_crc_zlib(words):
     """zlib CRC-32 of each row of 11 words, six bytes a word, LSB first."""
-    raw = np.ascontiguousarray(words.astype("<u8")).view(np.uint8).reshape(len(words), -1, 8)[:, :, :6]
-    raw = np.ascontiguousarray(raw).reshape(len(words), -1)
+    rows, count = words.shape
+    raw = np.ascontiguousarray(words.astype("<u8")).view(np.uint8).reshape(rows, count, 8)[:, :, :6]
+    raw = np.ascontiguousarray(raw).reshape(rows, count * 6)
     return np.fromiter((zlib.crc32(row.tobytes()) for row in raw), np.uint64, len(words))
 
 

@@ -641,8 +641,9 @@ def crc32_rows(data):
 
 def words_to_bytes(words, width):
     """Bytes of each row of words, width bytes a word, least significant first."""
-    raw = np.ascontiguousarray(words.astype("<u8")).view(np.uint8).reshape(words.shape[0], -1, 8)
-    return np.ascontiguousarray(raw[:, :, :width]).reshape(words.shape[0], -1)
+    rows, count = words.shape
+    raw = np.ascontiguousarray(words.astype("<u8")).view(np.uint8).reshape(rows, count, 8)
+    return np.ascontiguousarray(raw[:, :, :width]).reshape(rows, count * width)
 
 
 class Windows:
@@ -1846,18 +1847,23 @@ def main():
         print(f"model: ERROR: {error}", flush=True)
         return 2
 
-    print("model: checking W, has-saturated and has-bad against the uniform filter", flush=True)
-    model.check_windows()
-    print("model: checking row densities and pileup against shifted row sums", flush=True)
-    model.check_pileup()
-    print("model: checking local maxima and lists by brute force", flush=True)
-    model.check_maxima()
-    print("model: checking missing HT against per-jet products", flush=True)
-    model.check_mht()
-    print("model: checking the cluster path against the uniform filter and an anchor-by-anchor search", flush=True)
-    model.check_clusters()
-    for name, count in model.checks.items():
-        print(f"model: check passed: {name}: {count}", flush=True)
+    # Skip the datapath checks when no frame leaves, because they would compare nothing
+    if model.live:
+        print("model: checking W, has-saturated and has-bad against the uniform filter", flush=True)
+        model.check_windows()
+        print("model: checking row densities and pileup against shifted row sums", flush=True)
+        model.check_pileup()
+        print("model: checking local maxima and lists by brute force", flush=True)
+        model.check_maxima()
+        print("model: checking missing HT against per-jet products", flush=True)
+        model.check_mht()
+        print("model: checking the cluster path against the uniform filter and an anchor-by-anchor search", flush=True)
+        model.check_clusters()
+        for name, count in model.checks.items():
+            print(f"model: check passed: {name}: {count}", flush=True)
+    else:
+        print("model: no frame leaves in this file, so the datapath checks against the second implementation "
+              "were not run", flush=True)
 
     model.write_expect(args.expect, args.events)
     print(f"model: wrote {args.expect}: {len(model.live)} frames, {len(model.responses)} APB responses "
