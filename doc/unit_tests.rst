@@ -39,7 +39,8 @@ with ``$error``.
    * - ``dv/unit/lmax/tb_lmax.sv``
      - ``sfj_lmax``
      - 600
-     - 400 crossings, 1,000,000 comparisons
+     - 400 crossings, 1,000,000 comparisons, 60 cut crossings of which 20
+       by a reset, 10 window groups left undecided after a reset
    * - ``dv/unit/sort/tb_sort.sv``
      - ``sfj_sort_compact``, ``sfj_sort_merge``
      - 800
@@ -108,7 +109,7 @@ at least 100 of each to pass.
 Local maxima
 ------------
 
-The testbench sends whole crossings of window sums, flags, central ET and
+The testbench sends crossings of window sums, flags, central ET and
 seed bits as window groups: window group g (centre rows 4g+2 to 4g+5) rides
 slot g+2 with the token, so slots 1 to 11 carry window groups -1 to 9. It
 expects row group j in slot j+2 two clocks later. Rows -2, -1, 40 and 41
@@ -132,15 +133,55 @@ crossing are:
 * a grid of lone towers 3 apart that puts 12 candidates in groups 0, 3, 6
   and 9.
 
+After the nine directed crossings, one crossing in six is cut after a
+random window group from -1 to 8, in one of three ways:
+
+* its groups stop and the next crossing starts at slot 0, at once or after
+  idle clocks;
+* a reset of one to three clocks follows with idle inputs, and the next
+  crossing starts at slot 0 after it;
+* a reset of one to three clocks comes while the crossing's slots go on
+  through it and after it, as from a source that was not reset.
+
 Window sums of the kinds built from towers are computed in the testbench
 with rows clipped at the η edges. The reference checks every core position
 of the crossing against its 24 neighbours by brute force: only neighbours
 in rows 0 to 39 that pass the seed count, the key is {W, central ET}, and a
 candidate must be strictly greater than every earlier neighbour and at
-least equal to every later one in raster order. Every candidate bit,
-``m_sum``, ``m_hsat``, ``m_hbad`` and the token are compared. On the unit's
-own output the testbench also checks that no two candidates of one size lie
-within 2 rows and 2 columns and that no group holds more than 12.
+least equal to every later one in raster order.
+
+The testbench decides which row groups leave from what it drove, clock by
+clock. A window group arrives when it is driven with ``rst_n`` high. Row
+group j is decided when window group j-1 of the same crossing arrived in
+the clock before window group j, and it then leaves two clocks later with
+``gvalid`` and group j in the token. Any other slot leaves with ``gvalid``
+low and group 0. A reset clears the tokens driven in its own clock and in
+the clock before, so they never leave. In the third way of cutting, the
+first window group after the reset is therefore not decided, and the
+following ones are.
+
+For a decided group every candidate bit, ``m_sum``, ``m_hsat``, ``m_hbad``
+and the token are compared with the reference of the whole crossing, which
+is exact because the decision reads only window groups j-1 and j. Every
+other output clock must carry no candidate, and no valid token outside a
+crossing. On the unit's own output the testbench also checks that no two
+candidates of one size lie within 2 rows and 2 columns, within a group and
+across to the group of the clock before when that was group j-1 of the
+same crossing, and that no group holds more than 12.
+
+The cuts stay within the unit's input checks in ``sfj_lmax_chk``, which
+require each window group after -1 to follow the one before it in the
+clock before. A crossing that goes on in mid-crossing after idle clocks,
+or another crossing's groups that follow at once, are not driven for that
+reason.
+
+Two deliberate test bugs were applied by hand to copies of ``sfj_lmax``
+and run at seed 1 in the four-state simulator. One keeps the link to the
+previous window group through a reset, and the other decides every window
+group 0 to 9 without the link. The testbench without cut crossings passed
+both. The present one fails both, with a token error on each of the 24
+window groups left undecided after a reset, also with the bound checkers
+left out. Neither bug is part of ``make test``.
 
 Sort
 ----

@@ -93,6 +93,13 @@ module tb_lmax;
   int unsigned crossings = 0;
   int unsigned candidates = 0;
   int unsigned full_groups = 0;
+  localparam int MIN_CUTS = 60;
+  localparam int MIN_RESETS = 20;
+  localparam int MIN_UNLINKED = 10;
+  localparam int CUT_FORMS = 3;
+  int unsigned cut_count[CUT_FORMS];
+  int unsigned reset_clocks = 0;
+  int unsigned unlinked = 0;
   localparam int KINDS_STIMULUS = 9;
   int unsigned kind_count[KINDS_STIMULUS];
   string test_name;
@@ -398,15 +405,25 @@ module tb_lmax;
     end
   endtask
 
+  // Last output clock with a decided group
+  logic last_out_decided = 1'b0;
+  int last_out_crossing;
+  int last_out_group;
+
   // Compare one output clock
   task automatic check_output(input int unsigned now);
     logic [TOK_W-1:0] tok;
     int copy;
     int slot;
+    int group;
+    logic linked;
+    linked = last_out_decided;
+    last_out_decided = 1'b0;
     if (!ring_valid[now%RING]) begin
-      checks++;
+      checks += 2;
       if (m_tok[`SFJ_TOK_VALID] !== 1'b0) fail(0, SIZES, $sformatf("token valid %b without a crossing",
                                                          m_tok[`SFJ_TOK_VALID]));
+      if (m_cand !== '0) fail(1, SIZES, "candidates without a crossing");
       return;
     end
     ring_valid[now%RING] = 1'b0;
@@ -415,7 +432,13 @@ module tb_lmax;
     slot = tok[`SFJ_TOK_SLOT];
     checks++;
     if (m_tok !== tok) fail(0, SIZES, $sformatf("slot %0d token %h, expected %h", slot, m_tok, tok));
-    if (!tok[`SFJ_TOK_GVALID]) return;
+
+    // Expect no candidate beside a slot without a decided group
+    if (!tok[`SFJ_TOK_GVALID]) begin
+      checks++;
+      if (m_cand !== '0) fail(1, SIZES, $sformatf("slot %0d holds candidates without a decided group", slot));
+      return;
+    end
     for (int s = 0; s < SIZES; s++)
     for (int k = 0; k < 4; k++)
     for (int c = CORE_FIRST; c < CORE_FIRST + CORE_COLS; c++) begin
@@ -435,26 +458,35 @@ module tb_lmax;
                        keep_bad[copy][s][r][c]));
       seen_cand[s][r][c] = (m_cand[index] === 1'b1);
     end
-    if (slot == 11) check_invariants();
+
+    // Link to the group of the clock before when it was group j-1 of this crossing
+    group = slot - 2;
+    linked = linked && last_out_crossing == ring_crossing[now%RING] && last_out_group == group - 1;
+    check_invariants(group, linked);
+    last_out_decided = 1'b1;
+    last_out_crossing = ring_crossing[now%RING];
+    last_out_group = group;
   endtask
 
   // Check the design's own candidates
-  // These hold for any input, so they are checked on what the unit sent.
-  task automatic check_invariants();
+  // These hold for any input, so they are checked on what the unit sent,
+  // one group at a time and across to the group of the clock before when
+  // that was group j-1 of the same crossing.
+  task automatic check_invariants(input int group, input logic linked);
+    int first_row;
+    first_row = linked ? 4 * group - 2 : 4 * group;
     for (int s = 0; s < SIZES; s++) begin
-      for (int group = 0; group < 10; group++) begin
-        int count = 0;
-        for (int r = 4 * group; r < 4 * group + 4; r++)
-        for (int c = CORE_FIRST; c < CORE_FIRST + CORE_COLS; c++) if (seen_cand[s][r][c]) count++;
-        checks++;
-        if (count > 12) fail(4, s, $sformatf("size %0d group %0d has %0d candidates", s, group, count));
-        if (count == 12) full_groups++;
-        candidates += count;
-      end
-      for (int r = 0; r < ROWS; r++)
+      int count = 0;
+      for (int r = 4 * group; r < 4 * group + 4; r++)
+      for (int c = CORE_FIRST; c < CORE_FIRST + CORE_COLS; c++) if (seen_cand[s][r][c]) count++;
+      checks++;
+      if (count > 12) fail(4, s, $sformatf("size %0d group %0d has %0d candidates", s, group, count));
+      if (count == 12) full_groups++;
+      candidates += count;
+      for (int r = first_row; r < 4 * group + 4; r++)
       for (int c = CORE_FIRST; c < CORE_FIRST + CORE_COLS; c++) begin
         if (!seen_cand[s][r][c]) continue;
-        for (int r2 = r; r2 <= r + 2 && r2 < ROWS; r2++)
+        for (int r2 = (r < 4 * group ? 4 * group : r); r2 <= r + 2 && r2 < 4 * group + 4; r2++)
         for (int c2 = c - 2; c2 <= c + 2; c2++) begin
           if (c2 < CORE_FIRST || c2 >= CORE_FIRST + CORE_COLS) continue;
           if (r2 == r && c2 <= c) continue;
@@ -465,6 +497,55 @@ module tb_lmax;
         end
       end
     end
+  endtask
+
+  // Drive one clock and note what it should give two clocks later
+  // A window group arrives when it is sampled with rst_n high. Row group j
+  // is decided when window group j-1 of the same crossing arrived in the
+  // clock before, and then leaves in the slot with gvalid and group j. A
+  // reset clears the tokens of its own clock and of the clock before.
+  logic last_arrived = 1'b0;
+  int last_index;
+  int last_group;
+
+  task automatic clock_step(input logic valid, input int slot, input int index, input logic [11:0] xnum,
+                            input logic swap, input logic [3:0] spy, input logic garbage,
+                            input logic reset);
+    logic [TOK_W-1:0] tok;
+    logic arrived;
+    logic decided;
+    int group;
+    check_output(cycle);
+    rst_n = !reset;
+    if (reset) begin
+      ring_valid[(cycle+1)%RING] = 1'b0;
+      reset_clocks++;
+    end
+
+    // Decide from the window group of the clock before
+    group = slot - 2;
+    arrived = valid && !reset && slot >= 1 && slot <= 11;
+    decided = arrived && group >= 0 && last_arrived && last_index == index && last_group == group - 1;
+    if (arrived && group >= 0 && !decided) unlinked++;
+    last_arrived = arrived;
+    last_index = index;
+    last_group = group;
+
+    drive_slot(valid, slot, xnum, swap, spy, garbage);
+    if (valid && !reset) begin
+      tok = '0;
+      tok[`SFJ_TOK_VALID] = 1'b1;
+      tok[`SFJ_TOK_FIRST] = slot == 0;
+      tok[`SFJ_TOK_SWAP] = swap;
+      tok[`SFJ_TOK_GVALID] = decided;
+      tok[`SFJ_TOK_SLOT] = slot[3:0];
+      tok[`SFJ_TOK_GROUP] = decided ? 4'(group) : 4'd0;
+      tok[`SFJ_TOK_XNUM] = xnum;
+      tok[`SFJ_TOK_SPY_REC] = spy[3];
+      tok[`SFJ_TOK_SPY_SLOT] = spy[2:0];
+      expect_token(cycle + LATENCY, tok, index);
+    end
+    @(negedge clk);
   endtask
 
   // Directed crossings
@@ -478,6 +559,8 @@ module tb_lmax;
     int unsigned seed;
     int unsigned max_clocks;
     int total;
+    int unsigned cuts;
+    int unsigned resets;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "unit_lmax";
     if (!$value$plusargs("crossings=%d", total)) total = 600;
@@ -485,6 +568,7 @@ module tb_lmax;
     repeat (4) void'(rnd32());
     for (int i = 0; i < RING; i++) ring_valid[i] = 1'b0;
     for (int i = 0; i < KINDS_STIMULUS; i++) kind_count[i] = 0;
+    for (int i = 0; i < CUT_FORMS; i++) cut_count[i] = 0;
     for (int kind = 0; kind < KINDS; kind++)
     for (int size = 0; size <= SIZES; size++) kind_errors[kind][size] = 0;
     $display("tb_lmax: seed %0d, %0d crossings", seed, total);
@@ -502,6 +586,11 @@ module tb_lmax;
     repeat (2) @(negedge clk);
 
     // Run crossings, back to back or with idle clocks between them
+    // After the directed crossings one in six is cut after a random window
+    // group (-1 to 8): its groups stop and the next crossing starts, or a
+    // reset of 1 to 3 clocks comes with the inputs idle and the next
+    // crossing after it, or the reset comes while the crossing's groups go
+    // on through it and after it, as from a source that was not reset.
     for (int n = 0; n < total; n++) begin
       int kind;
       logic [11:0] xnum;
@@ -509,58 +598,58 @@ module tb_lmax;
       logic [3:0] spy;
       int gap;
       logic garbage;
+      int cut_slot;
+      int form;
+      int reset_length;
       kind = pick_kind(n);
       xnum = 12'(rnd(4096));
       swap = rnd(8) == 0;
       spy = 4'(rnd(16));
       gap = (rnd(4) == 0) ? rnd(5) : 0;
       garbage = rnd(2) == 1;
+      cut_slot = 12;
+      form = 0;
+      reset_length = 0;
+      if (n >= KINDS_STIMULUS && rnd(6) == 0) begin
+        cut_slot = 2 + rnd(10);
+        form = 1 + rnd(CUT_FORMS);
+        reset_length = form == 1 ? 0 : 1 + rnd(3);
+        cut_count[form-1]++;
+      end
       make_crossing(kind);
       reference_maxima();
       kind_count[kind]++;
 
       // Idle clocks
-      for (int i = 0; i < gap; i++) begin
-        check_output(cycle);
-        drive_slot(1'b0, 0, 12'd0, 1'b0, 4'd0, garbage);
-        @(negedge clk);
+      for (int i = 0; i < gap; i++) clock_step(1'b0, 0, n, 12'd0, 1'b0, 4'd0, garbage, 1'b0);
+
+      // Twelve slots, or fewer when cut
+      keep_crossing(n % 2);
+      for (int slot = 0; slot < 12; slot++) begin
+        logic reset;
+        reset = slot >= cut_slot && slot < cut_slot + reset_length;
+        if (slot >= cut_slot && form != 3) break;
+        clock_step(1'b1, slot, n, xnum, swap, spy, garbage, reset);
       end
 
-      // Twelve slots
-      for (int slot = 0; slot < 12; slot++) begin
-        logic [TOK_W-1:0] tok;
-        check_output(cycle);
-        if (slot == 0) keep_crossing(n % 2);
-        drive_slot(1'b1, slot, xnum, swap, spy, garbage);
-        tok = '0;
-        tok[`SFJ_TOK_VALID] = 1'b1;
-        tok[`SFJ_TOK_FIRST] = slot == 0;
-        tok[`SFJ_TOK_SWAP] = swap;
-        tok[`SFJ_TOK_GVALID] = slot >= 2;
-        tok[`SFJ_TOK_SLOT] = slot[3:0];
-        tok[`SFJ_TOK_GROUP] = slot >= 2 ? 4'(slot - 2) : 4'd0;
-        tok[`SFJ_TOK_XNUM] = xnum;
-        tok[`SFJ_TOK_SPY_REC] = spy[3];
-        tok[`SFJ_TOK_SPY_SLOT] = spy[2:0];
-        expect_token(cycle + LATENCY, tok, n);
-        @(negedge clk);
-      end
+      // Reset clocks with idle inputs
+      for (int i = 0; i < reset_length; i++)
+        if (form == 2 || cut_slot + i >= 12) clock_step(1'b0, 0, n, 12'd0, 1'b0, 4'd0, garbage, 1'b1);
       crossings++;
       if (n % 100 == 99)
         $display("tb_lmax: %0d crossings, %0d checks, %0d errors", n + 1, checks, errors);
     end
 
     // Drain
-    for (int i = 0; i < LATENCY + 4; i++) begin
-      check_output(cycle);
-      drive_slot(1'b0, 0, 12'd0, 1'b0, 4'd0, 1'b0);
-      @(negedge clk);
-    end
+    for (int i = 0; i < LATENCY + 4; i++) clock_step(1'b0, 0, total, 12'd0, 1'b0, 4'd0, 1'b0, 1'b0);
 
     $display("tb_lmax: kinds: jets %0d, lone %0d, ties %0d, plateau %0d, full scale %0d",
              kind_count[0], kind_count[1], kind_count[2], kind_count[3], kind_count[4]);
     $display("tb_lmax: kinds: seed-failing %0d, η edge %0d, random %0d, grid %0d",
              kind_count[5], kind_count[6], kind_count[7], kind_count[8]);
+    $display("tb_lmax: cut crossings: groups stopped %0d, reset with idle inputs %0d, reset with groups going on %0d",
+             cut_count[0], cut_count[1], cut_count[2]);
+    $display("tb_lmax: %0d reset clocks, %0d window groups after a cut left undecided", reset_clocks, unlinked);
     $display("tb_lmax: %0d crossings, %0d candidates seen, %0d full groups, %0d checks",
              crossings, candidates, full_groups, checks);
     for (int kind = 0; kind < KINDS; kind++)
@@ -568,11 +657,15 @@ module tb_lmax;
       if (kind_errors[kind][size] != 0)
         $display("tb_lmax: %0d %s errors%s", kind_errors[kind][size], kind_name[kind],
                  size < SIZES ? $sformatf(" at size %0d", size) : "");
-    if (errors == 0 && crossings >= MIN_CROSSINGS && checks >= MIN_CHECKS) begin
+    cuts = cut_count[0] + cut_count[1] + cut_count[2];
+    resets = cut_count[1] + cut_count[2];
+    if (errors == 0 && crossings >= MIN_CROSSINGS && checks >= MIN_CHECKS && cuts >= MIN_CUTS &&
+        resets >= MIN_RESETS && unlinked >= MIN_UNLINKED) begin
       $display("TEST PASSED %s", test_name);
     end else begin
-      $error("tb_lmax: %0d errors, %0d crossings, %0d checks (at least %0d and %0d needed)",
-             errors, crossings, checks, MIN_CROSSINGS, MIN_CHECKS);
+      $error("tb_lmax: %0d errors, %0d crossings, %0d checks, %0d cut, %0d reset, %0d groups left undecided (at least %0d, %0d, %0d, %0d and %0d needed)",
+             errors, crossings, checks, cuts, resets, unlinked, MIN_CROSSINGS, MIN_CHECKS, MIN_CUTS,
+             MIN_RESETS, MIN_UNLINKED);
     end
     $finish;
   end
