@@ -280,7 +280,7 @@ Test                    Seed  Stimulus
                               playback), ``SPY_TAG`` after each freeze and ``STOP``, and
                               ``SPY_CTRL`` and ``SPY_PLAY`` right before a write and in the
                               clock after it completes; transfers back to back
-``no_crossing``         89    Register writes and reads, ``SWAP_REQ``, ``RESYNC``, both
+``no_crossing``         122   Register writes and reads, ``SWAP_REQ``, ``RESYNC``, both
                               clears, ``ARM``, ``STOP`` and a reset while lane frames with
                               jets and faults arrive and no orbit marker comes, so no
                               crossing is issued; the lane counters read 0 and no frame

@@ -145,7 +145,7 @@ Scenarios and their named seeds:
   full_occupancy_tall 86  as full_occupancy with every size at H 6 (K)
   accuracy_tall   87  as accuracy with every size at H 6 and jets long in
                       eta (K)
-  no_crossing     89  register writes and reads, SWAP_REQ, RESYNC, both
+  no_crossing     122 register writes and reads, SWAP_REQ, RESYNC, both
                       clears, ARM and STOP and a reset while faulty lane
                       frames arrive and no orbit marker locks the block,
                       so that no crossing is issued and no frame leaves
@@ -3449,7 +3449,7 @@ TALL_SCENARIOS = {
 SCENARIOS.update({name: function for name, (function, _) in TALL_SCENARIOS.items()})
 SEEDS.update({name: seed for name, (_, seed) in TALL_SCENARIOS.items()})
 SCENARIOS["no_crossing"] = scenario_no_crossing
-SEEDS["no_crossing"] = 89
+SEEDS["no_crossing"] = 122
 
 # Corner cases that the model must find in a scenario, at every window size
 CORNER_CASES = {
