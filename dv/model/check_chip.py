@@ -29,7 +29,7 @@ JET_ET_MAX = 0x3FFF
 INSTANCE_NAMES = ("A", "B")
 INSTANCE_FIRST = (0, 16)
 GLOBAL_CORE = range(CORE_FIRST, CORE_FIRST + 32)
-CLEAN_SCENARIOS = ("chip_clean", "chip_swap", "chip_mht", "chip_tall", "chip_clusters")
+CLEAN_SCENARIOS = ("chip_clean", "chip_swap", "chip_mht", "chip_tall", "chip_pileup", "chip_clusters")
 CORE_COLS = 16
 MHT_BITS = 33
 ERROR_SCENARIOS = ("chip_halo_missing", "chip_halo_badcrc")
@@ -98,14 +98,46 @@ def round_half_even(numerator, shift):
     return quotient + up
 
 
-def reference(plane, config, columns=GLOBAL_CORE):
+def reciprocal(count):
+    return ((1 << 27) // count + 1) >> 1
+
+
+RECIPROCAL = [0] + [reciprocal(n) for n in range(1, LANES + 1)]
+
+
+def density_prefix(et, pu_cap, first):
+    """Prefix of the row densities over the instance's 28 columns from global column first, P(r) at index r + 1.
+
+    Each instance takes the row density over its own columns only, so A and
+    B can subtract different pileup from windows over the same towers.
+    """
+    prefix = [0]
+    for row in et[:, first : first + LANES]:
+        below = [int(v) for v in row if v < pu_cap]
+        density = (sum(below) * RECIPROCAL[len(below)]) >> 12 if below else 0
+        prefix.append(prefix[-1] + density)
+    return prefix
+
+
+def check_config(config):
+    if not 0 <= config["pu_cap"] <= 0x3FF:
+        raise ValueError(f"PU_CAP {config['pu_cap']} does not fit its 10 bits")
+    for s in range(SIZES):
+        if not HALF[s] <= int(config["height"][s]) <= 6:
+            raise ValueError(f"half height {int(config['height'][s])} of size {SIZE_NAMES[s]} is outside "
+                             f"{HALF[s]} to 6")
+
+
+def reference(plane, config, columns=GLOBAL_CORE, stats=None):
     """Jets of one crossing of the global plane: {(size, row, column): (ET, saturated, has-bad)}.
 
-    Only PU_CAP 0 is handled, where the subtracted ET is the window sum.
+    The pileup of a jet comes from the row densities of the instance that
+    owns its column. stats, when given, counts the jets with pileup, those
+    clamped at zero and those whose rows hold a tower at exactly PU_CAP.
     """
-    if config["pu_cap"] != 0:
-        raise ValueError("the reference handles PU_CAP 0 only")
+    check_config(config)
     et, saturated, bad = condition(plane, config["noise"], config["mask"])
+    prefixes = [density_prefix(et, config["pu_cap"], first) for first in INSTANCE_FIRST]
     jets = {}
     for s in range(SIZES):
         h, height = HALF[s], int(config["height"][s])
@@ -114,13 +146,27 @@ def reference(plane, config, columns=GLOBAL_CORE):
         has_bad = window_sum(bad.astype(np.int64), h, height) > 0
         found = candidates(et, sums, config["seed"][s], columns)
         for c, x in zip(*np.nonzero(found)):
+            c, x = int(c), int(x)
             w = int(sums[c, x])
+
+            # Subtract the pileup of the window's rows
+            owner = 0 if x <= CORE_LAST else 1
+            prefix = prefixes[owner]
+            bottom, top = min(c + height, ROWS - 1), max(c - height, 0) - 1
+            pileup = (2 * h + 1) * (prefix[bottom + 1] - prefix[top + 1])
+            subtracted = max(0, (w << 14) - pileup)
+            if stats is not None and pileup:
+                first = INSTANCE_FIRST[owner]
+                stats["subtracted"] += 1
+                stats["clamped"] += subtracted == 0
+                stats["at_cap"] += bool((et[top + 1 : bottom + 1, first : first + LANES] == config["pu_cap"]).any())
+
+            # Calibrate and round once
             et_bin = int((config["edges"][s] <= w).sum())
             coef = int(config["coef"][80 * s + 8 * (c // 4) + et_bin])
-            calibrated = int(round_half_even(np.int64(w * coef), 9))
+            calibrated = int(round_half_even(subtracted * coef, 23))
             overflow = calibrated > JET_ET_MAX
-            jets[(s, int(c), int(x))] = (min(calibrated, JET_ET_MAX),
-                                         bool(overflow or has_saturated[c, x]), bool(has_bad[c, x]))
+            jets[(s, c, x)] = (min(calibrated, JET_ET_MAX), bool(overflow or has_saturated[c, x]), bool(has_bad[c, x]))
     return jets
 
 
@@ -342,6 +388,7 @@ class Checker:
         self.compared_clusters = 0
         self.cluster_positions = 0
         self.cluster_suspect_needed = 0
+        self.pileup = {"subtracted": 0, "clamped": 0, "at_cap": 0}
 
     def fail(self, text):
         self.failures += 1
@@ -409,7 +456,7 @@ class Checker:
     def crossing(self, slot, frames_by_instance, strict):
         d = self.data
         plane = d["towers"][slot]
-        ref = reference(plane, self.config(slot))
+        ref = reference(plane, self.config(slot), stats=self.pileup)
         _, _, bad = condition(plane, 0, self.config(slot)["mask"])
         reported = {}
         full = np.zeros((2, SIZES), bool)
@@ -633,6 +680,14 @@ def main():
     else:
         print(f"check_chip: {checker.suspect_needed} reported jets differ from the clean plane and are "
               f"suspect; the missing HT is not compared", flush=True)
+    pileup = checker.pileup
+    print(f"check_chip: {pileup['subtracted']} candidates of the global plane had pileup subtracted, "
+          f"{pileup['clamped']} of them clamped at zero and {pileup['at_cap']} with a tower at exactly PU_CAP in "
+          f"their rows", flush=True)
+    if scenario == "chip_pileup" and min(pileup.values()) == 0:
+        print("check_chip: FAIL: no candidate with pileup, clamped at zero or beside a tower at the cap was "
+              "compared", flush=True)
+        return 1
     if scenario == "chip_mht" and checker.fraction_sums == 0:
         print("check_chip: FAIL: no missing-HT sum with fraction bits was compared", flush=True)
         return 1

@@ -25,6 +25,11 @@ Scenarios and their named seeds:
                          (3, 6, 6) at the next marker of a 32-crossing orbit,
                          the crossings of chip_clean in both, random planes
                          with jets long in eta between them
+  chip_pileup        89  PU_CAP 12 with half heights (6, 4, 5) swapped in at
+                         the lock, PU_CAP 40, NOISE_THR 3 and square windows
+                         at the next marker of a 24-crossing orbit, row
+                         densities that differ between A and B, towers at
+                         the cap and jets over pileup
   chip_clusters     120  two-layer planes with electrons, taus and split jets
                          on the A/B boundary, cluster thresholds swapped in at
                          the lock, hadronic lanes on skews of their own
@@ -58,7 +63,7 @@ INSTANCE_FIRST = check_chip.INSTANCE_FIRST
 SHARED_LANES = (range(22, 28), range(0, 6))
 ID = 0x0000
 SEEDS = {"chip_clean": 31, "chip_halo_missing": 32, "chip_halo_badcrc": 33, "chip_swap": 34, "chip_mht": 35,
-         "chip_tall": 88, "chip_clusters": 120}
+         "chip_tall": 88, "chip_pileup": 89, "chip_clusters": 120}
 CORE_COLS = 16
 CLEAN_LIMIT = 12
 ERROR_LIMIT = 9
@@ -632,6 +637,128 @@ def scenario_chip_tall(name, seed, crossings):
     return chip
 
 
+def pileup_plane(rng, cap):
+    """Row densities that differ between A's and B's outer columns, towers at the cap, jets short and long in eta."""
+    et = np.zeros((ROWS, GLOBAL_COLS), np.int64)
+    for row in range(ROWS):
+        means = rng.uniform(0.2, 0.5 * cap, 3)
+        for (first, last), mean in zip(((0, 16), (16, 28), (28, GLOBAL_COLS)), means):
+            et[row, first:last] = rng.poisson(mean, last - first)
+    near = rng.random(et.shape) < 0.08
+    et[near] = cap + rng.integers(-1, 2, int(near.sum()))
+    for _ in range(rng.integers(2, 7)):
+        col = float(np.clip(21.5 + rng.uniform(-7, 7), 0, GLOBAL_COLS - 1))
+        row = rng.uniform(0, ROWS - 1)
+        kind = rng.random()
+        if kind < 0.5:
+            gaussian(et, row, col, rng.uniform(30, 1500), rng.uniform(0.5, 1.6))
+        elif kind < 0.8:
+            rows = np.arange(ROWS)[:, None]
+            cols = np.arange(GLOBAL_COLS)[None, :]
+            shape = np.exp(-((rows - row) ** 2) / (2 * rng.uniform(1.5, 3.5) ** 2) - ((cols - col) ** 2) / 1.2)
+            et += np.rint(rng.uniform(60, 1000) * shape / shape.sum()).astype(np.int64)
+        else:
+            compact(et, int(round(row)), int(round(col)), int(rng.integers(2 * cap, 400)), int(rng.integers(0, 60)))
+    return gen_scenario.pack(et, rng, bad_rate=0.001)
+
+
+def directed_pileup(rng, cap, seed):
+    """Hand-placed crossings for a PU_CAP of cap and seed thresholds of at least seed."""
+    cases = []
+    et = empty()
+    et[:20] = cap - 1
+    et[20:] = cap
+    compact(et, 17, 21, 3 * seed, 40)
+    compact(et, 22, 22, 3 * seed, 40)
+    cases.append((et, f"rows 0-19 at {cap - 1} and rows 20-39 at the cap, jets at (17,21) and (22,22) whose "
+                      f"windows cross row 20"))
+    et = empty()
+    et[:, 0:16] = cap // 4
+    et[:, 16:28] = cap // 2
+    et[:, 28:] = cap - 1
+    for row, col in ((5, 21), (15, 22), (25, 20), (35, 23)):
+        compact(et, row, col, 2 * seed, 30)
+    cases.append((et, "A's outer columns, the shared columns and B's outer columns at three densities, jets on "
+                      "both sides of the boundary"))
+    et = rng.poisson(cap / 3, (ROWS, GLOBAL_COLS)).astype(np.int64)
+    et[14:27, 15:29] = 0
+    et[20, 21] = seed
+    et[20, 22] = seed - 1
+    compact(et, 0, 21, 3 * seed, 2 * cap)
+    compact(et, 39, 22, 3 * seed, 2 * cap)
+    cases.append((et, "a lone seed tower in an empty hole of a busy plane, pileup above its window sum, and jets "
+                      "on both eta edges"))
+    et = rng.poisson(cap / 2, (ROWS, GLOBAL_COLS)).astype(np.int64)
+    for row in range(0, ROWS, 4):
+        et[row, :] = cap - 1 + (np.arange(GLOBAL_COLS) % 3)
+    for row, col in ((8, 21), (20, 22), (31, 21)):
+        gaussian(et, row + 0.3, col + 0.4, 900, 1.0)
+    cases.append((et, "every fourth row at cap-1, cap and cap+1 in turn, Gaussian jets on the boundary"))
+    return [(gen_scenario.pack(et), text) for et, text in cases]
+
+
+def scenario_chip_pileup(name, seed, crossings):
+    orbit = 24
+    settings = [dict(pu_cap=12, noise=0, seeds=(20, 24, 28), heights=(6, 4, 5)),
+                dict(pu_cap=40, noise=3, seeds=(48, 52, 56), heights=gen_scenario.SQUARE_HEIGHTS)]
+    probe = np.random.default_rng(seed)
+    coefs = [(COEF(s, eta, et_bin), int(probe.integers(0x300, 0x500)))
+             for s in range(3) for eta in (2, 5, 7) for et_bin in range(2)]
+    edges = [(ET_EDGE(s, 0), 100 + 40 * s) for s in range(3)]
+
+    def pairs(setting):
+        return ([(PU_CAP, setting["pu_cap"]), (NOISE_THR, setting["noise"]),
+                 (WIN_HEIGHT, gen_scenario.win_height(setting["heights"]))]
+                + [(SEED_THR(s), value) for s, value in enumerate(setting["seeds"])])
+
+    first = [(ORBIT_LEN, orbit)] + pairs(settings[0]) + edges + coefs
+    lock = (len(first) + 3) * gen_scenario.APB_SPACING // 12 + 2
+    chip = Chip(name, seed, lock + 2 * orbit + 2)
+    chip.rng = probe
+
+    # Tall windows and the first cap swapped in at the lock
+    clock = chip.writes(chip.clock(0, 4), first)
+    request = chip.write(chip.timing.free(clock), CTRL, SWAP_REQ)
+    if request + 2 > chip.clock(lock):
+        raise ValueError(f"{name}: the first configuration does not fit before slot {lock}")
+    chip.timing.swen(lock, 1)
+    chip.timing.swen(lock + 1, 0)
+    chip.lock(lock, orbit)
+    chip.swap(lock)
+    chip.note(lock, f"lock, PU_CAP {settings[0]['pu_cap']} and half heights {settings[0]['heights']} swapped in")
+    chip.timing.read(chip.clock(lock, 5), STATUS)
+
+    # Square windows and the second cap swapped in at the next marker, writes after the busy window
+    marker = lock + orbit
+    chip.timing.mark(marker)
+    chip.timing.mark(marker + orbit)
+    clock = chip.writes(chip.clock(lock + 6), pairs(settings[1]))
+    request = chip.write(chip.timing.free(clock), CTRL, SWAP_REQ)
+    if request + 2 > chip.clock(marker - 1):
+        raise ValueError(f"{name}: the second configuration does not fit before slot {marker}")
+    chip.timing.swen(marker - 1, 1)
+    chip.timing.swen(marker + 1, 0)
+    chip.swap(marker)
+    chip.note(marker, f"PU_CAP {settings[1]['pu_cap']}, NOISE_THR {settings[1]['noise']} and square windows "
+                      f"swapped in")
+    chip.timing.read(chip.clock(marker + 1, 0), PU_CAP)
+
+    # Directed crossings after each swap, random pileup planes between
+    for start, setting in ((lock, settings[0]), (marker, settings[1])):
+        cap = setting["pu_cap"]
+        cases = directed_pileup(probe, cap, max(setting["seeds"]))
+        for k, (words, text) in enumerate(cases, start):
+            most, _ = chip.occupancy(k, words)
+            if most > CLEAN_LIMIT:
+                raise ValueError(f"{name}: directed case '{text}' has {most} candidates in one instance")
+            chip.plane[k] = words
+            chip.note(k, text)
+        for k in range(start + len(cases), start + orbit):
+            chip.place(k, lambda: pileup_plane(probe, cap), CLEAN_LIMIT)
+    chip.timing.read(chip.timing.free(chip.clock(chip.slots - 2, 3)), LATENCY)
+    return chip
+
+
 def cluster_plane(rng, deposits=(6, 16)):
     """EM and hadronic towers with electrons, taus, split jets and saturated towers, most near the A/B boundary."""
     em = rng.poisson(0.4, (ROWS, GLOBAL_COLS)).astype(np.int64)
@@ -736,6 +863,7 @@ SCENARIOS = {
     "chip_mht": scenario_chip_mht,
     "chip_tall": scenario_chip_tall,
     "chip_clusters": scenario_chip_clusters,
+    "chip_pileup": scenario_chip_pileup,
 }
 
 
