@@ -841,6 +841,8 @@ Window half heights in the sums, pileup and flags    ``tall_random``, ``tall_sat
 Jets in the η edge band at every half height         ``tall_eta_edge``                     elongated-window cases
 Half heights in a swap, after reset, in two          ``tall_swap``, ``tall_reset``,        elongated-window cases
 instances                                            ``chip_tall``
+Pileup of two instances at tall and square heights,  ``chip_pileup``                       ``check_chip.py`` pileup reference
+towers at the cap
 ``WIN_HEIGHT`` range, strobes and busy window        ``tall_writes``                       ``PSLVERR``
 Latency and loss at H 6                              ``full_occupancy_tall``               monitor latency and loss checks
 Two layers split from every scenario's towers        every instance test                   ``--compare-unsplit``, run by hand
@@ -1220,13 +1222,24 @@ Scenario              Seed  Stimulus
                             next marker of a 32-crossing orbit, the crossings of
                             ``chip_clean`` in both, random planes with jets long in η
                             between them
+``chip_pileup``       89    ``PU_CAP`` 12, half heights 6, 4, 5 and calibration
+                            coefficients swapped in at the lock, then ``PU_CAP`` 40,
+                            ``NOISE_THR`` 3 and square windows at the next marker of a
+                            24-crossing orbit. After each swap come rows at the cap and
+                            one below it, three column bands of different density, a seed
+                            tower in an empty hole of a busy plane and jets on both η
+                            edges, then random planes whose row densities differ between
+                            A's and B's own columns, with towers at the cap and one either
+                            side of it and jets short and long in η
 ===================== ===== ==============================================================
 
 The generator keeps at most 12 candidates of a size in each instance's core
 for the clean scenarios, and at most 9 of the clean plane for the error
-scenarios, so every candidate is listed. The reset configuration, or in
-``chip_swap``, ``chip_mht`` and ``chip_tall`` the configuration in force, has ``PU_CAP`` = 0, so the
-subtracted ET equals the window sum in both instances.
+scenarios, so every candidate is listed. Every scenario but ``chip_pileup``
+keeps ``PU_CAP`` at 0, so the subtracted ET equals the window sum in both
+instances. In ``chip_pileup`` each instance takes the row density over its
+own 28 columns, so A and B subtract different pileup from windows over the
+same towers.
 
 Checks
 ~~~~~~
@@ -1238,7 +1251,8 @@ ends with ``TEST PASSED <name>`` only when both instances pass.
 ``dv/model/check_chip.py`` then reads ``global.npz`` and both received-frame
 files and checks, without the model:
 
-* for ``chip_clean``, ``chip_swap``, ``chip_mht`` and ``chip_tall``, that the jets reported by A and B
+* for ``chip_clean``, ``chip_swap``, ``chip_mht``, ``chip_tall``, ``chip_pileup`` and
+  ``chip_clusters``, that the jets reported by A and B
   together equal the local maxima of the 44-column plane at global columns
   6 to 37, size by size and crossing by crossing, each reported exactly
   once and by the instance that owns the column, with the calibrated ET,
@@ -1261,10 +1275,26 @@ files and checks, without the model:
 
 The local maxima are found by a plain search of the 24 neighbours on window
 sums built from shifted additions, with windows of the active heights
-clipped at the η edges. The
-script prints what it compared and fails when no crossing or no jet was
-compared. Frames of crossings issued after the last slot carry no event
-data and are not compared.
+clipped at the η edges. The pileup of a jet is computed from the row
+densities over the 28 columns of the instance that owns its column, with
+the reciprocal table, the truncated density, the prefix and the clamp of
+the interface specification in integers, and the calibrated ET is rounded
+once to the nearest integer with ties to even. The reference accepts every
+``PU_CAP`` from 0 to 1023 and every half height from h to 6. It takes none of its code
+from the model. The script prints what it compared and fails when no
+crossing or no jet was compared. It also prints how many candidates had
+pileup subtracted, how many of those were clamped at zero and how many
+have a tower at exactly ``PU_CAP`` in the rows of their window, and
+``chip_pileup`` fails when any of the three is zero. Frames of crossings
+issued after the last slot carry no event data and are not compared.
+
+Two deliberate test bugs, each applied to a copy, were run by hand against
+the frames that the four-state simulator received in ``chip_pileup``, and
+both were reported. A copy of ``received_a.txt`` with the ET of one jet
+raised by one failed on that jet. A copy of ``check_chip.py`` that counts a
+tower at exactly ``PU_CAP`` in the row density failed on most jets of the
+test. The same copy passes ``chip_tall``, because with a cap of 0 every
+row density is zero either way.
 
 Running the test
 ~~~~~~~~~~~~~~~~
