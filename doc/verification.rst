@@ -1222,7 +1222,7 @@ Scenario              Seed  Stimulus
                             next marker of a 32-crossing orbit, the crossings of
                             ``chip_clean`` in both, random planes with jets long in η
                             between them
-``chip_pileup``       89    ``PU_CAP`` 12, half heights 6, 4, 5 and calibration
+``chip_pileup``       123   ``PU_CAP`` 12, half heights 6, 4, 5 and calibration
                             coefficients swapped in at the lock, then ``PU_CAP`` 40,
                             ``NOISE_THR`` 3 and square windows at the next marker of a
                             24-crossing orbit. After each swap come rows at the cap and

@@ -25,7 +25,7 @@ Scenarios and their named seeds:
                          (3, 6, 6) at the next marker of a 32-crossing orbit,
                          the crossings of chip_clean in both, random planes
                          with jets long in eta between them
-  chip_pileup        89  PU_CAP 12 with half heights (6, 4, 5) swapped in at
+  chip_pileup        123 PU_CAP 12 with half heights (6, 4, 5) swapped in at
                          the lock, PU_CAP 40, NOISE_THR 3 and square windows
                          at the next marker of a 24-crossing orbit, row
                          densities that differ between A and B, towers at
@@ -63,7 +63,7 @@ INSTANCE_FIRST = check_chip.INSTANCE_FIRST
 SHARED_LANES = (range(22, 28), range(0, 6))
 ID = 0x0000
 SEEDS = {"chip_clean": 31, "chip_halo_missing": 32, "chip_halo_badcrc": 33, "chip_swap": 34, "chip_mht": 35,
-         "chip_tall": 88, "chip_pileup": 89, "chip_clusters": 120}
+         "chip_tall": 88, "chip_pileup": 123, "chip_clusters": 120}
 CORE_COLS = 16
 CLEAN_LIMIT = 12
 ERROR_LIMIT = 9
