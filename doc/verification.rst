@@ -2301,6 +2301,21 @@ layout leaves unused, an empty jet word that is not zero, a wrong CRC in
 beat 11, and ``s_apb_pready`` outside an access phase or while ``rst_n``
 is low. ``tb_merge`` prints no ``tb: cover`` lines.
 
+The run ends with ``TEST PASSED <name>`` only when the testbench found no
+error and no assertion of the checkers bound into the merger failed.
+Otherwise it prints a summary and ends with ``$error`` on a ``TEST FAILED``
+line that gives both counts, so the simulator exits with a nonzero status.
+The watchdog also ends with ``$error``. A failed assertion counts towards
+``+max_errors`` (1000 by default), after which the run stops early.
+
+The merger's checkers report a failed assertion through
+``rtl/chk/sfj_chk_pkg.sv``, which prints an ``ERROR:`` line with the
+assertion's name and counts it for the testbench. Their action blocks do not
+call ``$error``, because Verilator stops a run at its first ``$error`` and
+the testbench would then print no verdict. A new assertion in these
+checkers needs the same action block, or Verilator stops at its first
+failure again.
+
 Merger event and expected files
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2550,9 +2565,10 @@ with every merged frame 16 clocks after the latest instance's beat 0.
 The bench drives each instance with the lane, TTC and APB models of
 ``tb_top`` (``dv/tb/chip4_instance.sv``), compares each instance's frames
 with ``tb_out_monitor``, and compares the merged output and the merger's
-APB responses with ``tb_merge_monitor``. Each instance file ends with a
-``RESYNC`` in its last slot and no later marker, so that the last merged
-frame is whole when the run ends.
+APB responses with ``tb_merge_monitor``. Its verdict counts the failed
+assertions of the merger's checkers as ``tb_merge`` does. Each instance
+file ends with a ``RESYNC`` in its last slot and no later marker, so that
+the last merged frame is whole when the run ends.
 
 ======================= ===== =============================================================
 Test                    Seed  Stimulus

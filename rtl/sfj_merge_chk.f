@@ -1,4 +1,5 @@
 +incdir+rtl
+rtl/chk/sfj_chk_pkg.sv
 rtl/chk/sfj_merge_rx_chk.sv
 rtl/chk/sfj_merge_sort_chk.sv
 rtl/chk/sfj_merge_sum_chk.sv

@@ -196,7 +196,9 @@ module tb_merge;
     int unsigned clock;
     int unsigned next_progress;
     int unsigned total_errors;
+    int unsigned failures;
     bit stopped;
+    string stop_note;
 
     if (!$value$plusargs("test_name=%s", test_name))
       test_name = "unnamed";
@@ -226,12 +228,13 @@ module tb_merge;
       @(posedge clk);
       rst_n <= reset_level(clock + 1);
       if (u_monitor.frames_seen >= next_progress) begin
-        $display("tb: clock %0d: %0d frames, %0d beats and %0d responses matched, %0d errors",
+        $display("tb: clock %0d: %0d frames, %0d beats and %0d responses matched, %0d errors, %0d assertion failures",
                  clock, u_monitor.frames_seen, u_monitor.out_matched, u_monitor.apb_matched,
-                 u_monitor.errors + u_apb.errors + u_ports.errors + errors);
+                 u_monitor.errors + u_apb.errors + u_ports.errors + errors, sfj_chk_pkg::failures);
         next_progress += progress_frames;
       end
-      if (u_monitor.errors + u_apb.errors + u_ports.errors + errors >= max_errors) begin
+      if (u_monitor.errors + u_apb.errors + u_ports.errors + errors + sfj_chk_pkg::failures >=
+          max_errors) begin
         fail($sformatf("clock %0d: run stopped after %0d errors", clock, max_errors));
         stopped = 1;
         break;
@@ -248,15 +251,21 @@ module tb_merge;
                      u_ports.records_read));
     total_errors = errors + u_ports.errors + u_apb.errors + u_monitor.errors;
 
-    if (total_errors == 0) begin
+    // Take the failed assertions of the bound checkers
+    failures = sfj_chk_pkg::failures;
+
+    if (total_errors == 0 && failures == 0) begin
       $display("TEST PASSED %s", test_name);
     end else begin
-      $display("TEST FAILED %s", test_name);
-      $display("tb: summary: %0d errors (events %0d, ports %0d, APB %0d, monitor %0d)%s; OUT %0d of %0d, APB %0d of %0d, LAT %0d of %0d matched",
-               total_errors, errors, u_ports.errors, u_apb.errors, u_monitor.errors,
-               stopped ? ", stopped early" : "", u_monitor.out_matched, u_monitor.out_listed,
+      // Use a string, because Verilator pads a ternary of literals with spaces
+      stop_note = stopped ? ", stopped early" : "";
+      $display("tb: summary: %0d errors (events %0d, ports %0d, APB %0d, monitor %0d), %0d assertion failures%s; OUT %0d of %0d, APB %0d of %0d, LAT %0d of %0d matched",
+               total_errors, errors, u_ports.errors, u_apb.errors, u_monitor.errors, failures,
+               stop_note, u_monitor.out_matched, u_monitor.out_listed,
                u_monitor.apb_matched, u_monitor.apb_listed, u_monitor.lat_matched,
                u_monitor.lat_listed);
+      $error("TEST FAILED %s: %0d errors, %0d assertion failures", test_name, total_errors,
+             failures);
     end
     $finish;
   end

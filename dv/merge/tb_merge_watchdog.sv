@@ -22,7 +22,7 @@ module tb_merge_watchdog (
     if (limit != 0 && clock >= limit) begin
       $display("ERROR: tb: clock %0d: watchdog: the run did not end within %0d clocks", clock,
                limit);
-      $display("TEST FAILED %s", test_name);
+      $error("TEST FAILED %s: watchdog", test_name);
       $finish;
     end
     clock++;

@@ -179,7 +179,8 @@ module tb_chip4;
   endfunction
 
   function automatic int unsigned sum_running();
-    int unsigned total = errors + u_merge_apb.errors + u_merge_monitor.errors;
+    int unsigned total = errors + u_merge_apb.errors + u_merge_monitor.errors +
+        sfj_chk_pkg::failures;
     for (int p = 0; p < INSTANCES; p++)
       total += running_errors[p];
     return total;
@@ -194,6 +195,7 @@ module tb_chip4;
   initial begin
     int unsigned clock;
     int unsigned total_errors;
+    int unsigned failures;
     bit any_fired;
 
     if (!$value$plusargs("test_name=%s", test_name))
@@ -252,10 +254,12 @@ module tb_chip4;
     total_errors = errors + u_merge_apb.errors + u_merge_monitor.errors;
     for (int p = 0; p < INSTANCES; p++)
       total_errors += instance_errors[p];
-    if (total_errors == 0)
+    failures = sfj_chk_pkg::failures;
+    if (total_errors == 0 && failures == 0)
       $display("TEST PASSED %s", test_name);
     else
-      $error("TEST FAILED %s: %0d errors", test_name, total_errors);
+      $error("TEST FAILED %s: %0d errors, %0d assertion failures of the merger's checkers",
+             test_name, total_errors, failures);
     $finish;
   end
 

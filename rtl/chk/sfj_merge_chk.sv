@@ -257,69 +257,85 @@ module sfj_merge_chk (
   a_rx_index_range :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
                    rx_beat_valid |-> rx_beat_index <= 4'd11)
-  else $error("sfj_merge_chk: receiver beat index %0d above 11", rx_beat_index);
+  else
+    sfj_chk_pkg::assertion_failed($sformatf("%m"), $sformatf(
+                                  "receiver beat index %0d above 11", rx_beat_index));
 
   a_rx_run_continues :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
                    rx_beat_valid && rx_beat_index < 4'd11 |=>
                    rx_beat_valid && rx_beat_index == rx_beat_index_q + 4'd1)
-  else $error("sfj_merge_chk: receiver run of beats broken after beat %0d", rx_beat_index_q);
+  else
+    sfj_chk_pkg::assertion_failed($sformatf("%m"), $sformatf(
+                                  "receiver run of beats broken after beat %0d", rx_beat_index_q));
 
   a_rx_run_starts_at_zero :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
                    rx_beat_valid && !(rx_beat_valid_q && rx_beat_index_q != 4'd11) |-> rx_beat_index == '0)
-  else $error("sfj_merge_chk: receiver run starts with beat %0d", rx_beat_index);
+  else
+    sfj_chk_pkg::assertion_failed($sformatf("%m"), $sformatf(
+                                  "receiver run starts with beat %0d", rx_beat_index));
 
   a_rx_status_after_beat0 :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) rx_beat0 |-> ##12 rx_status_valid)
-  else $error("sfj_merge_chk: no receiver status pulse 12 clocks after receiver beat 0");
+  else
+    sfj_chk_pkg::assertion_failed($sformatf("%m"),
+                                  "no receiver status pulse 12 clocks after receiver beat 0");
 
   // Constant latency from the slot start S, seen here in S+1
   a_rx_beat0_latency :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) rx_beat0 == hist[1])
   else
-    $error(
-        "sfj_merge_chk: receiver beat 0 %s in S+2", hist[1] ? "missing" : "without a slot start"
-    );
+    sfj_chk_pkg::assertion_failed(
+        $sformatf("%m"), $sformatf(
+        "receiver beat 0 %s in S+2", hist[1] ? "missing" : "without a slot start"));
 
   a_rx_status_latency :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) rx_status_valid == hist[13])
   else
-    $error(
-        "sfj_merge_chk: receiver status pulse %s in S+14",
-        hist[13] ? "missing" : "without a slot start"
-    );
+    sfj_chk_pkg::assertion_failed(
+        $sformatf("%m"), $sformatf(
+        "receiver status pulse %s in S+14", hist[13] ? "missing" : "without a slot start"));
 
   a_sums_latency :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) sum_sums_valid == hist[5])
-  else $error("sfj_merge_chk: sum pulse %s in S+6", hist[5] ? "missing" : "without a slot start");
+  else
+    sfj_chk_pkg::assertion_failed(
+        $sformatf("%m"), $sformatf(
+        "sum pulse %s in S+6", hist[5] ? "missing" : "without a slot start"));
 
   a_mht_latency :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) sum_mht_valid == hist[13])
   else
-    $error("sfj_merge_chk: vector pulse %s in S+14", hist[13] ? "missing" : "without a slot start");
+    sfj_chk_pkg::assertion_failed(
+        $sformatf("%m"), $sformatf(
+        "vector pulse %s in S+14", hist[13] ? "missing" : "without a slot start"));
 
   a_list_latency :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
                    sort_list_valid == (hist[15] || hist[17] || hist[19]))
   else
-    $error(
-        "sfj_merge_chk: list pulse %s in S+16, S+18 or S+20",
-        sort_list_valid ? "without a slot start" : "missing"
-    );
+    sfj_chk_pkg::assertion_failed(
+        $sformatf("%m"), $sformatf(
+        "list pulse %s in S+16, S+18 or S+20", sort_list_valid ? "without a slot start" : "missing"
+        ));
 
   a_list_size :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
                    sort_list_valid |-> sort_list_size == (hist[15] ? 2'd0 : hist[17] ? 2'd1 : 2'd2))
-  else $error("sfj_merge_chk: list of size %0d in the clock of another size", sort_list_size);
+  else
+    sfj_chk_pkg::assertion_failed($sformatf("%m"), $sformatf(
+                                  "list of size %0d in the clock of another size", sort_list_size));
 
   a_out_latency :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) hist[15] |-> m_out_valid && m_out_first)
-  else $error("sfj_merge_chk: merged beat 0 missing in S+16");
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"), "merged beat 0 missing in S+16");
 
   a_out_first_has_slot :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_out_first |-> hist[15])
-  else $error("sfj_merge_chk: merged beat 0 without a slot start 16 clocks before");
+  else
+    sfj_chk_pkg::assertion_failed($sformatf("%m"),
+                                  "merged beat 0 without a slot start 16 clocks before");
 
   // Output frames of 12 beats
   logic [3:0] out_count;
@@ -336,26 +352,31 @@ module sfj_merge_chk (
 
   a_out_first_with_valid :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_out_first |-> m_out_valid)
-  else $error("sfj_merge_chk: m_out_first without m_out_valid");
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"), "m_out_first without m_out_valid");
 
   a_out_first_on_beat0 :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
                    m_out_first |-> out_count == 4'd0 || out_count == 4'd12)
-  else $error("sfj_merge_chk: m_out_first on beat %0d of a frame", out_count);
+  else
+    sfj_chk_pkg::assertion_failed($sformatf("%m"), $sformatf(
+                                  "m_out_first on beat %0d of a frame", out_count));
 
   a_out_twelve_beats :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
                    out_count inside {[4'd1 : 4'd11]} |-> m_out_valid && !m_out_first)
-  else $error("sfj_merge_chk: frame ends after %0d beats", out_count);
+  else
+    sfj_chk_pkg::assertion_failed($sformatf("%m"), $sformatf("frame ends after %0d beats", out_count
+                                  ));
 
   a_out_valid_in_frame :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
                    m_out_valid && !m_out_first |-> out_count inside {[4'd1 : 4'd11]})
-  else $error("sfj_merge_chk: m_out_valid outside a frame of 12 beats");
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"), "m_out_valid outside a frame of 12 beats");
 
   a_out_idle_zero :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) !m_out_valid |-> m_out_data == '0)
-  else $error("sfj_merge_chk: m_out_data not zero while m_out_valid is low");
+  else
+    sfj_chk_pkg::assertion_failed($sformatf("%m"), "m_out_data not zero while m_out_valid is low");
 
   // Order of the ports' lists from the sorter's input beats
   logic [BEAT_W*PORTS-1:0] sort_beat_data_q;
@@ -400,17 +421,20 @@ module sfj_merge_chk (
       out_list
   ))
   else
-    $error(
-        "sfj_merge_chk: merged list of size %0d out of order although every port's list is in order",
-        out_list_of
-    );
+    sfj_chk_pkg::assertion_failed(
+        $sformatf("%m"), $sformatf(
+        "merged list of size %0d out of order although every port's list is in order", out_list_of
+        ));
 
   a_list_empty_zero :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
                    out_list_beat |-> merged_empty_zero(
       out_list
   ))
-  else $error("sfj_merge_chk: empty entry of the merged list of size %0d not zero", out_list_of);
+  else
+    sfj_chk_pkg::assertion_failed($sformatf("%m"), $sformatf(
+                                  "empty entry of the merged list of size %0d not zero", out_list_of
+                                  ));
 
   // Rounded vectors from the receiver beats
   logic signed [`SFM_MHT_SUM_W-1:0] sum_x[SIZES];
@@ -445,17 +469,20 @@ module sfj_merge_chk (
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
                    sum_mht_valid |-> sum_mht_x == rounded_x && sum_mht_y == rounded_y)
   else
-    $error(
-        "sfj_merge_chk: rounded vectors x %h y %h, expected x %h y %h from the receiver beats",
-        sum_mht_x,
-        sum_mht_y,
-        rounded_x,
-        rounded_y
-    );
+    sfj_chk_pkg::assertion_failed($sformatf("%m"), $sformatf(
+                                  "rounded vectors x %h y %h, expected x %h y %h from the receiver beats",
+                                  sum_mht_x,
+                                  sum_mht_y,
+                                  rounded_x,
+                                  rounded_y
+                                  ));
 
   a_mht_saturated :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) sum_mht_valid |-> sum_mht_sat == sum_sat)
-  else $error("sfj_merge_chk: missing-HT saturated flags %b, expected %b", sum_mht_sat, sum_sat);
+  else
+    sfj_chk_pkg::assertion_failed($sformatf("%m"), $sformatf(
+                                  "missing-HT saturated flags %b, expected %b", sum_mht_sat, sum_sat
+                                  ));
 
   // APB at the ports
   logic [1:0] apb_step;
@@ -473,21 +500,22 @@ module sfj_merge_chk (
 
   a_pready_low_in_reset :
   assert property (@(posedge clk) !rst_n && clock_seen |-> !s_apb_pready)
-  else $error("sfj_merge_chk: s_apb_pready high in reset");
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"), "s_apb_pready high in reset");
 
   a_pready_second_access_clock :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
                    s_apb_pready |-> s_apb_psel && s_apb_penable && apb_step == 2'd2)
-  else $error("sfj_merge_chk: s_apb_pready outside the second access clock");
+  else
+    sfj_chk_pkg::assertion_failed($sformatf("%m"), "s_apb_pready outside the second access clock");
 
   a_pready_one_wait_state :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
                    s_apb_psel && s_apb_penable && apb_step == 2'd2 |-> s_apb_pready)
-  else $error("sfj_merge_chk: no s_apb_pready in the second access clock");
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"), "no s_apb_pready in the second access clock");
 
   a_pslverr_with_pready :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) s_apb_pslverr |-> s_apb_pready)
-  else $error("sfj_merge_chk: s_apb_pslverr without s_apb_pready");
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"), "s_apb_pslverr without s_apb_pready");
 
 endmodule
 

@@ -115,42 +115,54 @@ module sfj_merge_csr_chk (
 
   // APB handshake
   a_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_apb_pready);
+  assert property (@(posedge clk) !rst_n |-> !s_apb_pready)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_wait_in_decision :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) setup |=> !s_apb_pready);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) setup |=> !s_apb_pready)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_one_wait_state :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) setup |=> !s_apb_pready ##1 s_apb_pready);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) setup |=> !s_apb_pready ##1 s_apb_pready)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_ready_ends_transfer :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) s_apb_pready |-> access && access_prev && setup_prev2);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) s_apb_pready |-> access && access_prev && setup_prev2)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_no_ready_in_setup :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) setup |-> !s_apb_pready);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) setup |-> !s_apb_pready)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_error_with_ready :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) s_apb_pslverr |-> s_apb_pready);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) s_apb_pslverr |-> s_apb_pready)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_data_with_ready :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) !s_apb_pready |-> s_apb_prdata == 32'd0);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) !s_apb_pready |-> s_apb_prdata == 32'd0)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_write_data_zero :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) s_apb_pready && s_apb_pwrite |-> s_apb_prdata == 32'd0);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) s_apb_pready && s_apb_pwrite |-> s_apb_prdata == 32'd0)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_refused_read_zero :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) s_apb_pready && s_apb_pslverr |-> s_apb_prdata == 32'd0);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) s_apb_pready && s_apb_pslverr |-> s_apb_prdata == 32'd0)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_write_on_completion :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) write_ok |-> s_apb_pready && s_apb_pwrite && !s_apb_pslverr);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) write_ok |-> s_apb_pready && s_apb_pwrite && !s_apb_pslverr)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_accepted_write_applied :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) s_apb_pready && s_apb_pwrite && !s_apb_pslverr |-> write_ok);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) s_apb_pready && s_apb_pwrite && !s_apb_pslverr |-> write_ok)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Commands and configuration
 
   a_clear_from_write :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) clear == ctrl_clear_write_prev);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) clear == ctrl_clear_write_prev)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Follow the DELAY registers from the bus
   logic [`SFM_DELAYS_W-1:0] delay_model;
@@ -163,17 +175,21 @@ module sfj_merge_csr_chk (
   end
 
   a_delay_follows_writes :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_cfg_delay == delay_model);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_cfg_delay == delay_model)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_delay_reset :
-  assert property (@(posedge clk) !rst_n |=> m_cfg_delay == '0);
+  assert property (@(posedge clk) !rst_n |=> m_cfg_delay == '0)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // STATUS takes the slot two clocks after its pulse
   a_status_updated :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) updated |-> status == {1'b1, 3'd0, slot_status});
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) updated |-> status == {1'b1, 3'd0, slot_status})
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_status_kept :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) settled && !pulse_age[2] |-> status == status_prev);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) settled && !pulse_age[2] |-> status == status_prev)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Offsets take the slot or clear
   for (genvar port = 0; port < PORTS; port++) begin : g_offset
@@ -182,15 +198,18 @@ module sfj_merge_csr_chk (
     wire taken = pulse_age[2] && slot_offset_valid[port];
 
     a_offset_taken :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) settled && taken |-> offset == slot_offset[OFFSET_W*port+:OFFSET_W]);
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) settled && taken |-> offset == slot_offset[OFFSET_W*port+:OFFSET_W])
+    else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
     a_offset_cleared :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) settled && clear_prev && !taken |->
-                     offset == '0);
+                     offset == '0)
+    else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
     a_offset_kept :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) settled && !clear_prev && !taken |->
-                     offset == offset_prev);
+                     offset == offset_prev)
+    else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   end
 
   // Counters count the slot two clocks after its pulse, saturate and clear
@@ -202,22 +221,28 @@ module sfj_merge_csr_chk (
     wire counted = pulse_age[2] && slot_events[counter];
 
     a_count_step :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) !clear_prev |-> count == count_prev || {1'b0, count} == {1'b0, count_prev} + 1'b1);
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) !clear_prev |-> count == count_prev || {1'b0, count} == {1'b0, count_prev} + 1'b1)
+    else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
     a_count_saturates :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) !clear_prev && count_prev == COUNT_MAX |-> count == COUNT_MAX);
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) !clear_prev && count_prev == COUNT_MAX |-> count == COUNT_MAX)
+    else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
     a_count_only_on_update :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) settled && !clear_prev && !counted |-> count == count_prev);
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) settled && !clear_prev && !counted |-> count == count_prev)
+    else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
     a_count_on_update :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) settled && !clear_prev && counted && count_prev != COUNT_MAX |-> count == count_prev + 1'b1);
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) settled && !clear_prev && counted && count_prev != COUNT_MAX |-> count == count_prev + 1'b1)
+    else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
     a_count_clear :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) settled && clear_prev |-> count == {{(CNT_W - 1) {1'b0}}, counted});
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) settled && clear_prev |-> count == {{(CNT_W - 1) {1'b0}}, counted})
+    else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
     a_count_reset :
-    assert property (@(posedge clk) !rst_n |=> count == '0);
+    assert property (@(posedge clk) !rst_n |=> count == '0)
+    else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   end
 
 endmodule

@@ -92,29 +92,37 @@ module sfj_merge_rx_chk (
 
   // Check that a slot runs through indices 0 to 11 in order
   a_index_in_range :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_beat_valid |-> m_beat_index <= BEAT_LAST);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_beat_valid |-> m_beat_index <= BEAT_LAST)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_index_steps :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) in_slot |=> m_beat_valid && m_beat_index == $past(
       m_beat_index
-  ) + 1'b1);
+  ) + 1'b1)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_slot_begins_at_zero :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) !in_slot |=> !m_beat_valid || m_beat_index == '0);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) !in_slot |=> !m_beat_valid || m_beat_index == '0)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Check that slots start exactly on a delayed beat 0 outside a slot
   a_start_on_beat_zero :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) !in_slot && |present |=> m_beat_valid && m_beat_index == '0);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) !in_slot && |present |=> m_beat_valid && m_beat_index == '0)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_idle_without_beat_zero :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) !in_slot && !(|present) |=> !m_beat_valid);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) !in_slot && !(|present) |=> !m_beat_valid)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_start_decision :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) start == (!in_slot && |present));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) start == (!in_slot && |present))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Check the status pulse 12 clocks after beat 0 is on the outputs
   a_status_after_beat_zero :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_beat_valid && m_beat_index == '0 |-> ##STATUS_AFTER m_status_valid);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_beat_valid && m_beat_index == '0 |-> ##STATUS_AFTER m_status_valid)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_status_after_last_beat :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_status_valid |-> $past(
       last_beat
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_status_held :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) !m_status_valid |-> $stable(
       {
@@ -126,25 +134,30 @@ module sfj_merge_rx_chk (
         m_status_offset_valid,
         m_status_offset
       }
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Check the included and excluded masks
   a_included_present :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_beat_valid |-> m_included != '0 && (m_included & ~present_reg) == '0);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_beat_valid |-> m_included != '0 && (m_included & ~present_reg) == '0)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_included_held :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) in_slot |=> $stable(
       m_included
   ) && $stable(
       present_reg
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_present_at_start :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) start |=> present_reg == $past(
       present
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_one_number_includes_all :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) start && one_number |=> m_included == $past(
       present
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_excluded_rest :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_status_valid |-> m_status_present == $past(
       present_reg
@@ -152,27 +165,34 @@ module sfj_merge_rx_chk (
       present_reg
   ) & ~$past(
       m_included
-  )));
+  )))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_flags_of_included :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_status_valid |-> ((m_status_bad | m_status_halo) & ~$past(
       m_included
-  )) == '0);
+  )) == '0)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_halo_both_layers :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_status_valid |-> m_status_halo == halo_slot);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_status_valid |-> m_status_halo == halo_slot)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_offsets_in_range :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_status_valid |-> offsets_in_range(
       m_status_offset_valid, m_status_offset
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Check the zeroing of the beat data
   a_zero_not_included :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_beat_valid |-> stray_word == '0);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_beat_valid |-> stray_word == '0)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_zero_outside_slot :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) !m_beat_valid |-> m_beat_data == '0);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) !m_beat_valid |-> m_beat_data == '0)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Check that the outputs are quiet in the clock after a reset clock
   a_quiet_after_reset :
-  assert property (@(posedge clk) !rst_n |=> !m_beat_valid && !m_status_valid && m_beat_data == '0);
+  assert property (@(posedge clk) !rst_n |=> !m_beat_valid && !m_status_valid && m_beat_data == '0)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   function automatic logic offsets_in_range(input logic [PORTS-1:0] valid,
                                             input logic [PORTS*OFW-1:0] offset);

@@ -136,14 +136,16 @@ module sfj_merge_sort_chk (
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) beat_header |->
       ##FIRST_DELAY (m_list_valid && (m_list_size == 2'd0))
       ##1 !m_list_valid ##1 (m_list_valid && (m_list_size == 2'd1))
-      ##1 !m_list_valid ##1 (m_list_valid && (m_list_size == 2'd2)));
+      ##1 !m_list_valid ##1 (m_list_valid && (m_list_size == 2'd2)))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_list_expected :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_list_valid |-> $past(
       list_start, START_DELAY
   ) && ($past(
       s_beat_index, START_DELAY
-  ) == {1'b0, m_list_size, 1'b1} + 4'd2));
+  ) == {1'b0, m_list_size, 1'b1} + 4'd2))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Hold the list between pulses once one has been sent
   logic listed;
@@ -159,29 +161,36 @@ module sfj_merge_sort_chk (
       m_list
   ) && $stable(
       m_list_size
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Merged list content
   // Out of order lists still give entries of the inputs, but the network
   // then neither sorts them nor keeps the best.
   a_list_sorted :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
-      m_list_valid && in_order |-> &next_not_better);
+      m_list_valid && in_order |-> &next_not_better)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_empty_zero :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_list_valid |-> &empty_zero);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_list_valid |-> &empty_zero)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_entry_from_input :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_list_valid |-> &from_input);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_list_valid |-> &from_input)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_entry_suspect :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
-      m_list_valid |-> &suspect_right);
+      m_list_valid |-> &suspect_right)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_none_left_out :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
       m_list_valid && in_order |-> &not_left_out)
-  else $error("sort: size %0d leaves out inputs %h", m_list_size, ~not_left_out);
+  else
+    sfj_chk_pkg::assertion_failed($sformatf("%m"), $sformatf(
+                                  "size %0d leaves out inputs %h", m_list_size, ~not_left_out));
 
 endmodule
 

@@ -141,41 +141,50 @@ module sfj_merge_sum_chk (
 
   // Check the pulses against the rx beat 0
   a_sums_after_header :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) beat_header |-> ##SUMS_DELAY m_sums_valid);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) beat_header |-> ##SUMS_DELAY m_sums_valid)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_sums_from_header :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_sums_valid |-> $past(
       beat_header, SUMS_DELAY
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_vectors_after_header :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) beat_header |-> ##VECTOR_DELAY m_mht_valid);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) beat_header |-> ##VECTOR_DELAY m_mht_valid)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_vectors_from_header :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_mht_valid |-> $past(
       beat_header, VECTOR_DELAY
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Check the results against the integer model
   a_sums_exact :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_sums_valid |-> sums_match(
       m_etsum, m_count
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_vectors_rounded :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_mht_valid |-> vectors_match(
       m_mht_x, m_mht_y, m_mht_sat
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_vectors_in_range :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_mht_valid |-> vectors_in_range(
       m_mht_x, m_mht_y
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Check that the results hold between pulses
   a_sums_held :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) !m_sums_valid |-> $stable(
       {m_etsum, m_count}
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_vectors_held :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) !m_mht_valid |-> $stable(
       {m_mht_x, m_mht_y, m_mht_sat}
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
 endmodule
 

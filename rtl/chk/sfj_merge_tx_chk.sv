@@ -91,22 +91,29 @@ module sfj_merge_tx_chk (
   // Check the frame shape
   a_first_after_status :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
-    s_status_valid |-> ##START_DELAY m_out_first);
+    s_status_valid |-> ##START_DELAY m_out_first)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_first_from_status :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_out_first |-> $past(
       s_status_valid, START_DELAY
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_first_in_frame :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_out_first |-> m_out_valid);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_out_first |-> m_out_valid)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_twelve_beats :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
-    m_out_first |=> (m_out_valid && !m_out_first) [* BEATS - 1] ##1 (!m_out_valid || m_out_first));
+    m_out_first |=> (m_out_valid && !m_out_first) [* BEATS - 1] ##1 (!m_out_valid || m_out_first))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_no_beat_past_frame :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_out_valid && !m_out_first |-> previous_beat < LAST_BEAT);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_out_valid && !m_out_first |-> previous_beat < LAST_BEAT)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_zero_when_idle :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) !m_out_valid |-> m_out_data == '0);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) !m_out_valid |-> m_out_data == '0)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_idle_after_reset :
-  assert property (@(posedge clk) !rst_n |=> !m_out_valid && !m_out_first && m_out_data == '0);
+  assert property (@(posedge clk) !rst_n |=> !m_out_valid && !m_out_first && m_out_data == '0)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Merge the column flags of both layers from beat 0 of the ports
   // Bit 16p+c of lanes 1 to 3 is the OR of the EM and hadronic lanes of
@@ -129,38 +136,46 @@ module sfj_merge_tx_chk (
   a_flags_of_slot :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) beat_enable_reg[`SFM_BEAT_HEADER] |-> $past(
       beat_header, HEADER_AGE
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_flags_both_layers :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_out_first |-> m_out_data[LANE_W+:3*LANE_W] == $past(
       merged_flags, FLAGS_AGE
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Check that each list is on the bus for its beats
   for (genvar s = 0; s < NS; s++) begin : g_list
     a_list_before_head :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) beat_enable_reg[`SFM_BEAT_LIST0+2*s] |-> $past(
         s_list_valid && s_list_size == 2'(unsigned'(s))
-    ) && !s_list_valid);
+    ) && !s_list_valid)
+    else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   end
 
   // Check that the sums and vectors of the slot are held when read
   a_sums_before_read :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
-    beat_enable_reg[`SFM_BEAT_SUMS] |-> sums_age == SUMS_AGE && !s_sums_valid);
+    beat_enable_reg[`SFM_BEAT_SUMS] |-> sums_age == SUMS_AGE && !s_sums_valid)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_mht_x_before_read :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
-    beat_enable_reg[`SFM_BEAT_MHT_X] |-> mht_age == MHT_X_AGE && !s_mht_valid);
+    beat_enable_reg[`SFM_BEAT_MHT_X] |-> mht_age == MHT_X_AGE && !s_mht_valid)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_mht_y_before_read :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
-    beat_enable_reg[`SFM_BEAT_MHT_Y] |-> mht_age == MHT_Y_AGE && !s_mht_valid);
+    beat_enable_reg[`SFM_BEAT_MHT_Y] |-> mht_age == MHT_Y_AGE && !s_mht_valid)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Check beat 10 and the CRC of beat 11
   a_beat_10_zero :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_out_valid && out_beat == ZERO_BEAT |-> m_out_data == '0);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_out_valid && out_beat == ZERO_BEAT |-> m_out_data == '0)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_crc :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_out_valid && out_beat == CRC_BEAT |->
-      m_out_data == {{(BEAT_W - CRC_W) {1'b0}}, ~crc_model});
+      m_out_data == {{(BEAT_W - CRC_W) {1'b0}}, ~crc_model})
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
 endmodule
 
