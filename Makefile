@@ -33,6 +33,29 @@ MACRO_MODELS := $(wildcard dv/macros/*.v)
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
 
+# Memory budget
+# The check lanes of CI run side by side, and their largest steps together
+# need more memory than the host has, so each large step reserves its
+# expected peak from one ledger first (scripts/memory_budget.py). The budget
+# leaves 15% of the host's memory to the rest of the system.
+MEMORY_LEDGER ?= $(abspath $(BUILD))/memory.ledger
+MEMORY_BUDGET ?= $(shell awk '/^MemTotal/ {printf "%.1f", $$2 / 1048576 * 0.85}' /proc/meminfo)
+export SFJ_MEMORY_LEDGER := $(MEMORY_LEDGER)
+export SFJ_MEMORY_BUDGET := $(MEMORY_BUDGET)
+RESERVE := $(PYTHON) scripts/memory_budget.py
+# Peak memory in GB of the Verilator lint of a build, measured alone and
+# rounded up (sfj_top 5.8 GB, sfj_clu_max 3.4 GB, the rest at most 1.1 GB);
+# slang took at most 0.8 GB
+LINT_MEMORY_sfj_top := 6.5
+LINT_MEMORY_sfj_clu_max := 4
+LINT_MEMORY_DEFAULT := 1.5
+SLANG_MEMORY := 1
+lint_memory = $(or $(LINT_MEMORY_$(1)),$(LINT_MEMORY_DEFAULT))
+
+.PHONY: print-memory-budget
+print-memory-budget:
+	@echo $(MEMORY_BUDGET)
+
 include tools/tools.mk
 
 .PHONY: help ci lint lint-format test test-long accuracy coverage formal mutants mutants-draw synth pnr clean
@@ -84,11 +107,13 @@ lint-%: rtl/%.f $(VERILATOR_WAIVERS) $(SLANG_WAIVERS)
 	echo "lint: $* (top $${top:-found by the tools})"; \
 	$(if $(VERILATOR_MALLOC),,echo "lint: jemalloc not found, so Verilator runs on the C library's allocator and takes longer";) \
 	status=0; \
-	$(if $(VERILATOR_MALLOC),LD_PRELOAD=$(VERILATOR_MALLOC) )verilator --lint-only -Wall $(VERILATOR_WAIVERS) $$models \
+	$(RESERVE) $(call lint_memory,$*) "Verilator lint of $*" -- \
+		$(if $(VERILATOR_MALLOC),env LD_PRELOAD=$(VERILATOR_MALLOC) )verilator --lint-only -Wall $(VERILATOR_WAIVERS) $$models \
 		-f $< $${top:+--top-module $$top} \
 		> $(BUILD)/lint/$*.verilator.log 2>&1 \
 		|| { cat $(BUILD)/lint/$*.verilator.log; echo "lint: Verilator found problems in $*"; status=1; }; \
-	slang -q -Weverything -Werror -f $(SLANG_WAIVERS) $$models \
+	$(RESERVE) $(SLANG_MEMORY) "slang lint of $*" -- \
+		slang -q -Weverything -Werror -f $(SLANG_WAIVERS) $$models \
 		-f $< $${top:+--top $$top} \
 		> $(BUILD)/lint/$*.slang.log 2>&1 \
 		|| { cat $(BUILD)/lint/$*.slang.log; echo "lint: slang found problems in $*"; status=1; }; \

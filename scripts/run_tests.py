@@ -47,6 +47,9 @@ import sys
 import threading
 import time
 
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import memory_budget  # noqa: E402
+
 SIMULATORS = ("verilator", "fourstate")
 # Event generators: single runs gen_scenario.py and the instance model, the
 # others run dv/model/gen_NAME.py, which writes its expected files itself
@@ -55,6 +58,25 @@ DEFAULT_TIMEOUT = 900
 # The coverage build of tb_top took 1,711 s in CI beside the other lanes,
 # too close to a limit of 1,800 s. A build past this limit still fails.
 BUILD_TIMEOUT = 3600
+
+# Expected peak memory of each step in GB, reserved from the shared budget
+# (scripts/memory_budget.py) before the step starts. The figures are the
+# peaks measured alone on revision 4, rounded up: the coverage build of
+# tb_top converts in 6.1 GB, a four-state run of tb_top takes 2.4 GB and one
+# of tb_chip or tb_chip4 3.4 GB, an elaboration at most 0.6 GB and the model
+# of a full-occupancy scenario 2.0 GB. A top that is not listed takes the
+# default.
+BUILD_MEMORY = {"tb_top": 7.0}
+BUILD_MEMORY_DEFAULT = 2.0
+ELABORATION_MEMORY = 1.0
+FOURSTATE_MEMORY = {"tb_top": 2.5, "tb_chip": 4.0, "tb_chip4": 4.0}
+FOURSTATE_MEMORY_DEFAULT = 1.0
+VERILATOR_MEMORY = {"tb_top": 1.0}
+VERILATOR_MEMORY_DEFAULT = 0.5
+MODEL_MEMORY = 1.0
+LARGE_MODEL_MEMORY = 2.5
+LARGE_SCENARIOS = ("full_occupancy", "full_occupancy_tall", "clu_full_occupancy", "accuracy", "accuracy_tall",
+                   "counters_saturate_long")
 
 # Lines that fail a run whatever the exit code
 ERROR_LINE = re.compile(r"(^|\]\s*)\s*%?(Error|ERROR|Fatal|FATAL)\b|Assertion failed|TEST FAILED")
@@ -277,7 +299,9 @@ def verilator_build(test, out_dir, build_jobs, coverage):
     env = None
     if os.environ.get("VERILATOR_MALLOC"):
         env = dict(os.environ, LD_PRELOAD=os.environ["VERILATOR_MALLOC"])
-    code, timed_out = run_command(command, os.path.join(build_dir, "build.log"), BUILD_TIMEOUT, env=env)
+    memory = BUILD_MEMORY.get(test.top, BUILD_MEMORY_DEFAULT)
+    with memory_budget.reserve(memory, f"Verilator build of {test.top}", say):
+        code, timed_out = run_command(command, os.path.join(build_dir, "build.log"), BUILD_TIMEOUT, env=env)
     ok = code == 0 and not timed_out and os.path.exists(binary)
     say(f"build {'ok' if ok else 'FAILED'}: {test.top} {test.filelist} "
         f"({time.time() - started:.0f} s, {build_dir}/build.log)")
@@ -300,7 +324,8 @@ def fourstate_build(test, out_dir):
     build_dir = os.path.join(out_dir, "fourstate", build_key(test))
     os.makedirs(build_dir, exist_ok=True)
     command = shlex.split(template.format(filelist=test.filelist, top=test.top))
-    code, timed_out = run_command(command, os.path.join(build_dir, "elab.log"), BUILD_TIMEOUT)
+    with memory_budget.reserve(ELABORATION_MEMORY, f"elaboration of {test.top}", say):
+        code, timed_out = run_command(command, os.path.join(build_dir, "elab.log"), BUILD_TIMEOUT)
     ok = code == 0 and not timed_out
     say(f"elaboration {'ok' if ok else 'FAILED'}: {test.top} {test.filelist} ({build_dir}/elab.log)")
     if not ok or not os.environ.get("SIM4_CACHE"):
@@ -382,9 +407,16 @@ def run_one(test, simulator, binary, out_dir, coverage):
                             random_start=random_start, cache=cache)
         ) + plusargs
     log_path = os.path.join(test_dir, f"{simulator}.log")
-    started = time.time()
-    code, timed_out = run_command(command, log_path, test.timeout)
-    elapsed = time.time() - started
+    if simulator == "verilator":
+        memory = VERILATOR_MEMORY.get(test.top, VERILATOR_MEMORY_DEFAULT)
+    else:
+        memory = FOURSTATE_MEMORY.get(test.top, FOURSTATE_MEMORY_DEFAULT)
+
+    # Time the run from its start, after any wait for memory
+    with memory_budget.reserve(memory, f"{test.name} ({simulator})", say):
+        started = time.time()
+        code, timed_out = run_command(command, log_path, test.timeout)
+        elapsed = time.time() - started
     if timed_out:
         return "TIMEOUT", f"over {test.timeout} s", elapsed
     problem = check_log(log_path, test.name)
@@ -413,6 +445,12 @@ def run_one(test, simulator, binary, out_dir, coverage):
 
 def run_model(test, out_dir):
     """Write the event and expected files of a scenario."""
+    memory = LARGE_MODEL_MEMORY if test.scenario in LARGE_SCENARIOS else MODEL_MEMORY
+    with memory_budget.reserve(memory, f"model of {test.name}", say):
+        return generate(test, out_dir)
+
+
+def generate(test, out_dir):
     test_dir = os.path.join(out_dir, test.name)
     if test.generator != "single":
         command = [sys.executable, f"dv/model/gen_{test.generator}.py", "--scenario", test.scenario,

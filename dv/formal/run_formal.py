@@ -13,6 +13,12 @@ import time
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(REPO / "scripts"))
+import memory_budget  # noqa: E402
+
+# Expected peak memory of one proof in GB, Yosys and its solvers together,
+# reserved from the budget that the check lanes share
+PROOF_MEMORY = 1.5
 TOOLS = ["sby", "yosys", "yosys-smtbmc", "yosys-abc", "yices-smt2", "bitwuzla"]
 RUNNING = set()
 PRINT_LOCK = threading.Lock()
@@ -49,6 +55,11 @@ def stop_group(pid):
 
 
 def run_sby(sby_file, task, workdir, timeout):
+    with memory_budget.reserve(PROOF_MEMORY, f"proof {workdir.name}", say):
+        return run_sby_now(sby_file, task, workdir, timeout)
+
+
+def run_sby_now(sby_file, task, workdir, timeout):
     prefix = str(workdir)
     command = ["sby", "-f", "--prefix", prefix, str(sby_file), task]
     log = Path(f"{prefix}.log")

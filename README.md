@@ -190,6 +190,17 @@ target's result and time, and the whole log of every target that failed.
 The logs are kept in `build/ci/`. With `make -j`, make runs coverage after
 test when you ask for both.
 
+The largest steps of the lanes together need more memory than an 8-core
+host with 23 GB has, and the kernel once ended the Verilator lint of
+`sfj_top` in a CI run. Every make target therefore shares one memory
+budget, 85% of the host's memory (`MEMORY_BUDGET`), kept in the ledger
+`build/memory.ledger` by `scripts/memory_budget.py`. A Verilator build,
+a lint, an elaboration, a model run, a simulation or a proof first
+reserves its measured peak from the budget, and waits while the steps
+already running hold too much of it. The peaks are given beside their
+figures in the Makefile, `scripts/run_tests.py` and
+`dv/formal/run_formal.py`.
+
 - `make lint` runs Verilator `-Wall` and slang on the instance, the merger
   and every unit's file list, with the waivers and their reasons in
   `rtl/lint/` or beside the lines they waive. Verilator runs on jemalloc
