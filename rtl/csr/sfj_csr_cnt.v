@@ -92,7 +92,7 @@ module sfj_csr_cnt (
   wire lane_sel = (s_word_addr[WORD_ADDR_W-1:8] == PAGE_LANE) & (kind < KIND_END) & (lane < LANE_END);
 
   // Split the access address into one-hot lines
-  // Each counter select is an AND of four lines, which keeps the load of
+  // Each counter select is an AND of three lines, which keeps the load of
   // 168 selects on the address copy small.
   wire access_lane = s_access_addr[WORD_ADDR_W-1:8] == PAGE_LANE;
   reg [KINDS-1:0] kind_line;
