@@ -1364,9 +1364,10 @@ row density is zero either way.
 Running the test
 ~~~~~~~~~~~~~~~~
 
-The test runner does not run a test with two event files yet, so you run
-it by hand. Generate the files, build the testbench once, run it in each
-simulator and check the received frames:
+``make test`` runs the two-instance tests through the test runner, which
+generates both event files with ``generator=chip`` and runs the check with
+``check=chip``. To run one by hand, generate the files, build the testbench
+once, run it and check the received frames:
 
 .. code-block:: sh
 
