@@ -101,10 +101,16 @@ lint-%: rtl/%.f $(VERILATOR_WAIVERS) $(SLANG_WAIVERS)
 COVERAGE_CONFIG := dv/coverage/coverage.vlt
 COVERAGE_BUILDS := --coverage-build tb_top dv/tb/tb_sim.f --coverage-build tb_merge dv/merge/tb_merge.f
 
+# Split towers
+# The model compares the jet frames of split and unsplit towers for the
+# scenarios of both test lists, in slots that the simulations leave free.
+COMPARE_UNSPLIT := --compare-unsplit dv/tests/tests.txt --compare-unsplit dv/tests/tests_long.txt
+
 test: export VERILATOR_MALLOC := $(VERILATOR_MALLOC)
 test:
 	$(PYTHON) scripts/run_tests.py --tests dv/tests/tests.txt --known dv/tests/known_issues.txt \
-		--out $(BUILD)/test --jobs $(JOBS) --coverage-config $(COVERAGE_CONFIG) $(COVERAGE_BUILDS)
+		--out $(BUILD)/test --jobs $(JOBS) --coverage-config $(COVERAGE_CONFIG) $(COVERAGE_BUILDS) \
+		$(COMPARE_UNSPLIT)
 
 # Long tests
 # These count a lane counter to 65535 from zero, which takes about 787,000

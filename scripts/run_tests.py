@@ -33,6 +33,16 @@ coverage.key, a hash of the sources, the build and the test's line, beside
 it when the run passes. A build is reused while its own key holds. With
 SIM4_CACHE set, the four-state runs of one build share a compile cache
 folder, and one of its shortest runs goes first to fill it.
+
+With --compare-unsplit LIST, every scenario test of LIST also gets a
+compare in the model alone: gen_scenario.py --compare-unsplit runs the
+model on the test's split towers and on the same towers whole in the EM
+layer and fails on any jet frame that differs. It writes no event file
+and runs no simulator. Its log is build/test/NAME/split.log and its row in the
+results has the simulator "split". A compare that crashes, times out,
+finds a difference or prints no result fails the run, whatever the
+known-issues list says. The compares run in the --jobs slots when no
+build, model or simulation is ready. --compare-only runs them alone.
 """
 
 import argparse
@@ -439,6 +449,50 @@ def run_model(test, out_dir):
     return None
 
 
+SPLIT_EQUAL = re.compile(r"^gen_scenario: (\d+) of (\d+) jet frames equal on split and unsplit towers$")
+SPLIT_SAME = re.compile(r"^gen_scenario: the split and unsplit files are the same in all \d+ slots")
+SPLIT_LAYERED = re.compile(r"^gen_scenario: \S+ sets both layers itself, so it has no unsplit form$")
+
+
+def compare_unsplit(test, out_dir):
+    """Compare the jet frames of a scenario's split and unsplit towers in the model.
+
+    Returns (status, detail, seconds). LAYERED marks a scenario that sets
+    both layers itself and so has no unsplit form.
+    """
+    log_path = os.path.join(out_dir, test.name, "split.log")
+    command = [sys.executable, "dv/model/gen_scenario.py", "--scenario", test.scenario,
+               "--seed", str(test.seed), "--compare-unsplit"]
+    if test.crossings:
+        command += ["--crossings", test.crossings]
+    # Hold the compare to one core, the slot it takes. NumPy's OpenBLAS
+    # otherwise starts a thread a core, which took about a quarter more
+    # processor time for the same wall time.
+    env = dict(os.environ, OPENBLAS_NUM_THREADS="1", OMP_NUM_THREADS="1")
+    started = time.time()
+    code, timed_out = run_command(command, log_path, test.timeout, env=env)
+    elapsed = time.time() - started
+    if timed_out:
+        return "TIMEOUT", f"over {test.timeout} s, see {log_path}", elapsed
+
+    # Read the verdict of the generator
+    with open(log_path, errors="replace") as handle:
+        lines = [line.strip() for line in handle if not line.startswith("# ")]
+    errors = [line.replace("gen_scenario: ERROR: ", "", 1) for line in lines if "ERROR" in line]
+    if code != 0 or errors:
+        shown = errors[0] if errors else (lines[-1] if lines else "no output")
+        return "FAIL", f"exit code {code}, {shown} (see {log_path})", elapsed
+    for line in lines:
+        match = SPLIT_EQUAL.match(line)
+        if match and match.group(1) == match.group(2) and int(match.group(1)) > 0:
+            return "PASS", f"{match.group(1)} of {match.group(2)} jet frames equal", elapsed
+        if SPLIT_SAME.match(line):
+            return "PASS", "the split file is the unsplit one, as no tower holds ET or a flag", elapsed
+        if SPLIT_LAYERED.match(line):
+            return "LAYERED", "the scenario sets both layers itself, so it has no unsplit form", elapsed
+    return "FAIL", f"no compare result in {log_path}", elapsed
+
+
 def simulator_dir(test, simulator, out_dir):
     """A folder of the run's own, with links to the generated files."""
     test_dir = os.path.join(out_dir, test.name)
@@ -527,22 +581,44 @@ def main():
     parser.add_argument("--coverage-build", nargs=2, action="append", metavar=("TOP", "FILELIST"),
                         help="a build that counts lines and branches (repeatable, "
                              "default --coverage-top from --coverage-filelist)")
+    parser.add_argument("--compare-unsplit", action="append", default=[], metavar="LIST",
+                        help="compare split and unsplit towers in the model for the scenarios of LIST (repeatable)")
+    parser.add_argument("--compare-only", action="store_true",
+                        help="run the compares of --compare-unsplit and no simulation")
     args = parser.parse_args()
     builds = args.coverage_build or [(args.coverage_top, args.coverage_filelist)]
     coverage = coverage_settings(args.coverage_config, builds)
     if args.coverage_config and not os.path.exists(args.coverage_config):
         sys.exit(f"coverage configuration {args.coverage_config} is missing")
 
-    if not os.path.exists(args.tests):
-        sys.exit(f"test list {args.tests} is missing, so no test can run")
-    tests = parse_tests(args.tests)
+    tests = []
+    if not args.compare_only:
+        if not os.path.exists(args.tests):
+            sys.exit(f"test list {args.tests} is missing, so no test can run")
+        tests = parse_tests(args.tests)
+        if not tests:
+            sys.exit(f"{args.tests} lists no test")
+    if args.compare_only and not args.compare_unsplit:
+        sys.exit("--compare-only needs a --compare-unsplit list")
+
+    # Scenario tests whose split towers are compared in the model
+    compares = []
+    for path in args.compare_unsplit:
+        if not os.path.exists(path):
+            sys.exit(f"test list {path} is missing, so its scenarios cannot be compared")
+        listed = [test for test in parse_tests(path) if test.generator == "single" and test.scenario]
+        if not listed:
+            sys.exit(f"{path} lists no scenario test to compare")
+        compares += [test for test in listed if test.name not in {t.name for t in compares}]
+
     if args.only:
         tests = [test for test in tests if test.name in args.only]
-        missing = set(args.only) - {test.name for test in tests}
+        compares = [test for test in compares if test.name in args.only]
+        missing = set(args.only) - {test.name for test in tests + compares}
         if missing:
-            sys.exit(f"not in {args.tests}: {' '.join(sorted(missing))}")
-    if not tests:
-        sys.exit(f"{args.tests} lists no test")
+            sys.exit(f"not in the test lists: {' '.join(sorted(missing))}")
+    if not tests and not compares:
+        sys.exit("no test and no compare selected")
     known = parse_known(args.known)
     for flag in ("CFLAGS", "CXXFLAGS"):
         if "-march=native" in os.environ.get(flag, ""):
@@ -553,9 +629,9 @@ def main():
         simulators = [args.sim] if args.sim else test.simulators
         runs += [(test, simulator) for simulator in simulators if simulator in test.simulators]
     os.makedirs(args.out, exist_ok=True)
-    for test in tests:
+    for test in tests + compares:
         os.makedirs(os.path.join(args.out, test.name), exist_ok=True)
-    say(f"test: {len(tests)} tests, {len(runs)} runs, {args.jobs} jobs")
+    say(f"test: {len(tests)} tests, {len(runs)} runs, {len(compares)} split compares, {args.jobs} jobs")
     works = []
 
     # Build each Verilator model. The one of the most runs is on the critical
@@ -656,16 +732,35 @@ def main():
         if primer is not None and primer is not work:
             work.needs.append(primer)
     works += run_works
+
+    # Compare split and unsplit towers when nothing else is ready
+    compare_done = [0]
+
+    def compare_task(test):
+        status, detail, elapsed = compare_unsplit(test, args.out)
+        with print_lock:
+            compare_done[0] += 1
+            count = compare_done[0]
+        say(f"[{count}/{len(compares)}] {status:<10} {test.name} (split compare, {elapsed:.1f} s): {detail}")
+        return test, "split", status, detail, elapsed
+
+    compare_works = [Work(lambda test=test: compare_task(test), 1, lambda test=test: (0, test.timeout))
+                     for test in compares]
+    works += compare_works
     schedule(works, args.jobs)
     for work, (test, simulator) in zip(run_works, runs):
         if isinstance(work.result, Exception):
             work.result = (test, simulator, "FAIL", f"runner error: {work.result!r}", 0.0)
     results = [work.result for work in run_works]
+    for work, test in zip(compare_works, compares):
+        if isinstance(work.result, Exception):
+            work.result = (test, "split", "FAIL", f"runner error: {work.result!r}", 0.0)
+    compare_results = [work.result for work in compare_works]
 
     results_path = args.results or os.path.join(args.out, "results.tsv")
     with open(results_path, "w") as handle:
         handle.write("name\tsimulator\tstatus\tseconds\tdetail\n")
-        for test, simulator, status, detail, elapsed in results:
+        for test, simulator, status, detail, elapsed in results + compare_results:
             handle.write(f"{test.name}\t{simulator}\t{status}\t{elapsed:.1f}\t{detail}\n")
 
     passed = sum(1 for _, _, status, _, _ in results if status == "PASS")
@@ -681,9 +776,19 @@ def main():
         say(f"known issue: {test.name} ({simulator}): {known[test.name]}")
     for name in known_passing:
         say(f"known issue now passes: {name}; take it off the known-issues list")
+
+    # Report the split compares
+    compare_failed = [(test, detail) for test, _, status, detail, _ in compare_results
+                      if status not in ("PASS", "LAYERED")]
+    for test, detail in compare_failed:
+        say(f"failed: split compare of {test.name}: {detail}")
+    if compares:
+        layered = sum(1 for _, _, status, _, _ in compare_results if status == "LAYERED")
+        say(f"split compare: {len(compares) - layered - len(compare_failed)} passed, {len(compare_failed)} failed, "
+            f"{layered} not compared as their scenarios set both layers")
     say(f"results: {results_path}")
     say(f"test: {passed} passed, {len(failed)} failed")
-    return 1 if failed else 0
+    return 1 if failed or compare_failed else 0
 
 
 if __name__ == "__main__":

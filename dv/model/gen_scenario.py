@@ -9,7 +9,9 @@ keeps 0x3FF in one layer, a bad bit goes to either layer or both) and each
 lane fault on both lanes of its column, so the jet path sees what the
 scenario set. --compare-unsplit runs the model on the file and on one with
 every tower whole in the EM layer, and fails unless every jet frame is the
-same. The cluster scenarios of gen_cluster.py set both layers themselves.
+same. Without --out it writes no file and confirms none of the scenario's
+cases. The cluster scenarios of gen_cluster.py set both layers themselves,
+so they have no unsplit form and are not compared.
 
 Scenarios and their named seeds:
 
@@ -3502,6 +3504,10 @@ sys.modules.setdefault("gen_scenario", sys.modules[__name__])
 import gen_cluster  # noqa: E402
 
 
+def frame_words(words):
+    return " ".join(f"{int(word):016x}" for word in words)
+
+
 def compare_unsplit(scenario, log=print):
     """Run the model on the split file and on one with every tower whole in the EM layer; compare the frames.
 
@@ -3511,27 +3517,54 @@ def compare_unsplit(scenario, log=print):
     if scenario.layered:
         return [f"{scenario.name} sets both layers itself, so it has no unsplit form"]
     plan = scenario.events
+
+    # Build both files
     whole = plan.whole.copy()
-    split = two_layers(plan, np.random.default_rng([scenario.seed, LANES]))
-    plan.whole[:] = True
-    unsplit = two_layers(plan, np.random.default_rng([scenario.seed, LANES]))
+    files = {}
+    for name in ("split", "unsplit"):
+        plan.whole[:] = whole if name == "split" else True
+        files[name] = two_layers(plan, np.random.default_rng([scenario.seed, LANES]))
     plan.whole[:] = whole
-    models = []
-    for events, name in ((split, "split"), (unsplit, "unsplit")):
+
+    # Skip the model where the split leaves every tower as it was
+    # That happens where no tower carries ET or a flag, as in the counter
+    # scenarios. The model is deterministic, so equal files give equal frames.
+    if np.array_equal(files["split"].towers, files["unsplit"].towers):
+        log(f"gen_scenario: the split and unsplit files are the same in all {len(plan.slots)} slots "
+            f"(no tower holds ET or a flag), so their jet frames are equal without a model run")
+        return []
+
+    # Run one model at a time and keep only its jet frames
+    frames = []
+    crossings_issued = []
+    for name in ("split", "unsplit"):
         log(f"gen_scenario: running the model on the {name} towers")
-        models.append(sfj_model.Model(events, log=lambda text: None).run())
+        model = sfj_model.Model(files.pop(name), log=lambda text: None).run()
+        frames.append(model.out.copy())
+        crossings_issued.append([(crossing.start, crossing.xnum) for crossing in model.live])
+        del model
+
+    # Compare crossing by crossing and beat by beat
+    if crossings_issued[0] != crossings_issued[1]:
+        return [f"the split file issues {len(crossings_issued[0])} crossings, "
+                f"the unsplit one {len(crossings_issued[1])}"]
+    if not crossings_issued[0]:
+        return ["no crossing is issued, so no frame is compared"]
+    split, unsplit = frames
+    differ = np.flatnonzero((split != unsplit).any(axis=(1, 2)))
     problems = []
-    starts = [[crossing.start for crossing in model.live] for model in models]
-    if starts[0] != starts[1]:
-        return [f"the split file issues {len(starts[0])} crossings, the unsplit one {len(starts[1])}"]
-    differ = [index for index in range(len(starts[0])) if not np.array_equal(models[0].out[index], models[1].out[index])]
     for index in differ[:10]:
-        crossing = models[0].live[index]
-        beats = [beat for beat in range(12) if not np.array_equal(models[0].out[index, beat], models[1].out[index, beat])]
-        problems.append(f"crossing {crossing.xnum} issued in clock {crossing.start}: beats {beats} differ")
+        start, xnum = crossings_issued[0][index]
+        slot = (start - plan.base) // 12
+        beats = [beat for beat in range(12) if (split[index, beat] != unsplit[index, beat]).any()]
+        first = beats[0]
+        problems.append(f"crossing {xnum} (slot {slot}, issued in clock {start}): beats {beats} differ, "
+                        f"beat {first} is {frame_words(split[index, first])} on split towers and "
+                        f"{frame_words(unsplit[index, first])} on unsplit ones")
     if len(differ) > 10:
         problems.append(f"{len(differ) - 10} more crossings differ")
-    log(f"gen_scenario: {len(starts[0]) - len(differ)} of {len(starts[0])} jet frames equal on split and unsplit towers")
+    total = len(crossings_issued[0])
+    log(f"gen_scenario: {total - len(differ)} of {total} jet frames equal on split and unsplit towers")
     return problems
 
 
@@ -3539,11 +3572,18 @@ def main():
     parser = argparse.ArgumentParser(description="sandflat-jf scenario generator")
     parser.add_argument("--scenario", required=True, choices=sorted(SCENARIOS))
     parser.add_argument("--seed", type=int, help="random seed (default: the scenario's own)")
-    parser.add_argument("--out", required=True)
+    parser.add_argument("--out", help="event file (required unless --compare-unsplit)")
     parser.add_argument("--crossings", type=int, help="crossing count where the scenario takes one")
     parser.add_argument("--compare-unsplit", action="store_true",
                         help="also check in the model that the split towers give the frames of unsplit ones")
     args = parser.parse_args()
+    if not args.out and not args.compare_unsplit:
+        parser.error("--out is required unless --compare-unsplit is given")
+
+    # Leave a cluster scenario before building it when no file is asked for
+    if args.compare_unsplit and not args.out and args.scenario in gen_cluster.SCENARIOS:
+        print(f"gen_scenario: {args.scenario} sets both layers itself, so it has no unsplit form", flush=True)
+        return 0
 
     if args.seed is not None:
         SEEDS[args.scenario] = args.seed
@@ -3552,15 +3592,22 @@ def main():
     scenario = Scenario(args.scenario, seed, 0)
     SCENARIOS[args.scenario](scenario, args.crossings)
     scenario.events.comments.append("checks: " + PURPOSE[args.scenario])
-    scenario.write_file(args.out)
+    if args.out:
+        scenario.write_file(args.out)
 
     # Compare the jet frames of split and unsplit towers
     if args.compare_unsplit:
-        problems = compare_unsplit(scenario)
-        for text in problems:
-            print(f"gen_scenario: ERROR: {args.scenario}: {text}", flush=True)
-        if problems:
-            return 1
+        if scenario.layered:
+            print(f"gen_scenario: {args.scenario} sets both layers itself, so it has no unsplit form", flush=True)
+        else:
+            problems = compare_unsplit(scenario, log=lambda text: print(text, flush=True))
+            for text in problems:
+                print(f"gen_scenario: ERROR: {args.scenario}: {text}", flush=True)
+            if problems:
+                return 1
+    if not args.out:
+        print("gen_scenario: no event file written, so the scenario's own cases are not confirmed", flush=True)
+        return 0
 
     # Confirm the cluster cases in the model's cluster frames and in the reference
     if args.scenario in gen_cluster.SCENARIOS and not gen_cluster.confirm(args.scenario, scenario, args.out):
