@@ -166,6 +166,9 @@ in ``build/test/<name>/<simulator>``. A run fails on any error line in its
 log, so a failed assertion of the design's bound checkers fails it even
 when the testbench closes with ``TEST PASSED``. Tests listed in
 ``dv/tests/known_issues.txt`` are reported but do not fail the target.
+The target also compares the jet frames of split and unsplit towers in the
+model for every scenario test of ``dv/tests/tests.txt`` and
+``dv/tests/tests_long.txt``, as described under "Two layers and clusters".
 
 To run one test by hand in Verilator, generate its files, build the
 testbench once and start it:
@@ -644,11 +647,77 @@ either layer or to both. A lane fault goes to both lanes of its column, so
 a lane named in the tables above (lane 15 of ``swap_badcrc``, for example)
 is now both lanes of that column. The jet path reads min(EM + HAD, 1023)
 with the bad bits ORed, so the split leaves every jet frame of a test as
-it was. ``gen_scenario.py --compare-unsplit`` checks this in the model: it
-runs the model on the split file and on one with every tower whole in the
-EM layer and fails unless every jet frame is equal. The test runner does
-not pass this option, so the check is run by hand after a change of the
-split.
+it was.
+
+``make test`` checks this in the model for every scenario test of
+``dv/tests/tests.txt`` and ``dv/tests/tests_long.txt``. The test runner
+starts ``gen_scenario.py --compare-unsplit`` for each of them, which builds
+the test's split file and a second file with every tower whole in the EM
+layer, runs the model on each and compares the jet frames of every issued
+crossing, beat 0 and the CRC included. It writes no event file and needs
+no simulator. No scenario is cut short, so every slot is compared, the
+65,622 slots of ``counters_saturate_long`` included. A difference fails
+``make test``, and the runner prints the scenario, the crossing with its
+slot and clock, the beats that differ and the words of the first of them.
+A compare that crashes, passes its time limit or prints no result fails it
+too, and the known-issues list does not apply to these compares. The log
+of each is ``build/test/<name>/split.log``, and its row in
+``build/test/results.tsv`` names the simulator ``split``. To run the
+compares alone, use:
+
+.. code-block:: sh
+
+   python3 scripts/run_tests.py --compare-only --compare-unsplit dv/tests/tests.txt \
+       --compare-unsplit dv/tests/tests_long.txt --jobs 8
+
+Not every scenario test gets a full compare:
+
+======================================= ==================================================
+Tests                                   What the compare does
+======================================= ==================================================
+The 18 cluster tests (``clu_*``)        Nothing. Their scenarios set both layers
+                                        themselves, so they have no unsplit form, and the
+                                        runner reports them as ``LAYERED``.
+``counters``, ``counters_saturate``,    No model run. No tower of these scenarios holds ET
+``counters_saturate_long``,             or a flag, so the split file is the same as the
+``marker_saturate``, ``spy_undefined``  unsplit one, which the generator confirms over
+                                        every slot. The compare cannot fail on them unless
+                                        the split puts ET or a flag into an empty tower.
+Two-instance and four-instance tests    Not run. ``gen_chip.py`` and ``gen_chip4.py``
+(``chip_*``, ``chip4_*``)               split their own planes, and the jets of these
+                                        tests are checked against the unsplit global plane
+                                        by ``check_chip.py`` and by the global check of
+                                        ``gen_chip4.py``.
+======================================= ==================================================
+
+The merger tests and the unit benches read no towers.
+
+Run alone with the command above, on 8 cores that other work kept at a
+load of 2 to 7, the 76 compares took 153 s of processor time and 31 s of
+wall time at ``--jobs 8``, and 148 s and 75 s at ``--jobs 2``. The five
+longest (the four tests of 10,000 crossings and ``counters_saturate_long``)
+took 16 s to 25 s each, and the largest used 1.5 GB. Each compare runs
+with one OpenBLAS thread, so it takes one core, the slot it holds. In
+``make test`` a compare takes a slot only when no build, model or
+simulation is ready, so the compares mostly fill the slots that the last
+long runs leave idle.
+
+The compare was run on copies of ``gen_scenario.py`` with deliberate test
+bugs:
+
+================================================ ================================================
+Deliberate test bug in the generator copy        Result
+================================================ ================================================
+One unit of ET too many in the hadronic layer    Placed in 52 scenarios (not in the five without
+of the largest tower below 1023 in the first     towers, nor in ``review_lone_tower``, whose one
+slot that holds towers                           tower is 1023). 40 compares failed, among them
+                                                 ``basic`` (crossing 0, beats 1, 2, 4, 6 and 11),
+                                                 ``full_occupancy``, ``accuracy`` and both tall
+                                                 forms. In the other 12 the bug changed no jet
+                                                 frame, which was not examined further.
+The compare raises an exception                  ``basic`` failed, with the exception in the
+                                                 runner's line.
+================================================ ================================================
 
 The split towers also give every test a cluster frame. The model writes a
 ``G`` record (an ``H`` record when a reset cuts the frame) beside each
@@ -843,7 +912,7 @@ Half heights in a swap, after reset, in two          ``tall_swap``, ``tall_reset
 instances                                            ``chip_tall``
 ``WIN_HEIGHT`` range, strobes and busy window        ``tall_writes``                       ``PSLVERR``
 Latency and loss at H 6                              ``full_occupancy_tall``               monitor latency and loss checks
-Two layers split from every scenario's towers        every instance test                   ``--compare-unsplit``, run by hand
+Two layers split from every scenario's towers        every instance test                   split compare of ``make test``
 Lane faults on one layer's lane only                 ``clu_layer_errors``, ``clu_random``, ``c_suspect_em_lane``,
                                                      ``chip4_layer_errors``                ``c_suspect_had_lane``
 Layer sums at the clamp, one-layer saturated and bad ``clu_layer_sums``,                   ``sfj_cond_cov`` points

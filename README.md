@@ -197,20 +197,25 @@ test when you ask for both.
   because it needs about half the processor time there.
 - `make test` runs the top-level, two-instance, merger, four-instance and
   unit tests of `dv/tests/tests.txt` in Verilator and in the four-state
-  simulator, on fixed seeds with assertions on. Each instance test generates
-  its events with `dv/model/gen_scenario.py`, and the reference model
-  `dv/model/sfj_model.py` writes the expected frames. Each merger test
-  takes its frame streams from `dv/model/gen_merge.py`, which runs the
-  merger model `dv/model/sfm_model.py` and its independent check
-  `dv/model/sfm_check.py`. The longest runs start first. The Verilator
-  builds of `tb_top` and `tb_merge` count lines and branches, and each of
-  their runs leaves its coverage data in its run folder. The four-state
-  runs of one testbench share the simulator's compile cache, which one of
-  the shortest runs fills first. `counters_saturate` runs in a short form:
-  the testbench presets every lane counter a few counts below 65535 and
-  lane faults carry it to 65535, about 7,000 clocks in all. Counting from
-  zero takes about 787,000 clocks, which made the length of CI depend on the
-  speed of the machine, so that full count is `counters_saturate_long` in
+  simulator, on fixed seeds with assertions on. Each instance test
+  generates its events with `dv/model/gen_scenario.py`, and the reference
+  model `dv/model/sfj_model.py` writes the expected frames. Each merger
+  test takes its frame streams from `dv/model/gen_merge.py`, which runs
+  the merger model `dv/model/sfm_model.py` and its independent check
+  `dv/model/sfm_check.py`. For every scenario test of both test lists,
+  `make test` also runs the model on the test's split towers and on the
+  same towers unsplit, and fails on any jet frame that differs. These
+  compares need no simulator, and the Verification document lists the
+  tests they leave out under "Two layers and clusters". The longest runs
+  start first. The Verilator builds of `tb_top` and `tb_merge` count lines
+  and branches, and each of their runs leaves its coverage data in its run
+  folder. The four-state runs of one testbench share the simulator's
+  compile cache, which one of the shortest runs fills first.
+  `counters_saturate` runs in a short form: the testbench presets every
+  lane counter a few counts below 65535 and lane faults carry it to 65535,
+  about 7,000 clocks in all. Counting from zero takes about 787,000
+  clocks, which made the length of CI depend on the speed of the machine,
+  so that full count is `counters_saturate_long` in
   `dv/tests/tests_long.txt`, and `make test-long` runs it outside CI.
 - `make elab` reads the instance and the merger in synthesis lint and
   refuses latches, combinational loops and undriven or multiply driven
