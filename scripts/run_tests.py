@@ -507,9 +507,11 @@ def compare_unsplit(test, out_dir):
     # otherwise starts a thread a core, which took about a quarter more
     # processor time for the same wall time.
     env = dict(os.environ, OPENBLAS_NUM_THREADS="1", OMP_NUM_THREADS="1")
-    started = time.time()
-    code, timed_out = run_command(command, log_path, test.timeout, env=env)
-    elapsed = time.time() - started
+    memory = LARGE_MODEL_MEMORY if test.scenario in LARGE_SCENARIOS else MODEL_MEMORY
+    with memory_budget.reserve(memory, f"split compare of {test.name}", say):
+        started = time.time()
+        code, timed_out = run_command(command, log_path, test.timeout, env=env)
+        elapsed = time.time() - started
     if timed_out:
         return "TIMEOUT", f"over {test.timeout} s, see {log_path}", elapsed
 
