@@ -747,6 +747,9 @@ The 18 cluster tests (``clu_*``)        Nothing. Their scenarios set both layers
 ``marker_saturate``, ``spy_undefined``  unsplit one, which the generator confirms over
                                         every slot. The compare cannot fail on them unless
                                         the split puts ET or a flag into an empty tower.
+``no_crossing``                         Both models run, and neither issues a crossing,
+                                        so there is no jet frame to compare. The runner
+                                        reports it as ``NO-FRAME``.
 Two-instance and four-instance tests    Not run. ``gen_chip.py`` and ``gen_chip4.py``
 (``chip_*``, ``chip4_*``)               split their own planes, and the jets of these
                                         tests are checked against the unsplit global plane

@@ -490,13 +490,15 @@ def generate(test, out_dir):
 SPLIT_EQUAL = re.compile(r"^gen_scenario: (\d+) of (\d+) jet frames equal on split and unsplit towers$")
 SPLIT_SAME = re.compile(r"^gen_scenario: the split and unsplit files are the same in all \d+ slots")
 SPLIT_LAYERED = re.compile(r"^gen_scenario: \S+ sets both layers itself, so it has no unsplit form$")
+SPLIT_NO_FRAME = re.compile(r"^gen_scenario: neither file issues a crossing, so there is no jet frame to compare$")
 
 
 def compare_unsplit(test, out_dir):
     """Compare the jet frames of a scenario's split and unsplit towers in the model.
 
     Returns (status, detail, seconds). LAYERED marks a scenario that sets
-    both layers itself and so has no unsplit form.
+    both layers itself and so has no unsplit form, and NO-FRAME one that
+    issues no crossing, so that there is no jet frame to compare.
     """
     log_path = os.path.join(out_dir, test.name, "split.log")
     command = [sys.executable, "dv/model/gen_scenario.py", "--scenario", test.scenario,
@@ -530,6 +532,8 @@ def compare_unsplit(test, out_dir):
             return "PASS", "the split file is the unsplit one, as no tower holds ET or a flag", elapsed
         if SPLIT_LAYERED.match(line):
             return "LAYERED", "the scenario sets both layers itself, so it has no unsplit form", elapsed
+        if SPLIT_NO_FRAME.match(line):
+            return "NO-FRAME", "neither file issues a crossing, so there is no jet frame to compare", elapsed
     return "FAIL", f"no compare result in {log_path}", elapsed
 
 
@@ -819,13 +823,15 @@ def main():
 
     # Report the split compares
     compare_failed = [(test, detail) for test, _, status, detail, _ in compare_results
-                      if status not in ("PASS", "LAYERED")]
+                      if status not in ("PASS", "LAYERED", "NO-FRAME")]
     for test, detail in compare_failed:
         say(f"failed: split compare of {test.name}: {detail}")
     if compares:
         layered = sum(1 for _, _, status, _, _ in compare_results if status == "LAYERED")
-        say(f"split compare: {len(compares) - layered - len(compare_failed)} passed, {len(compare_failed)} failed, "
-            f"{layered} not compared as their scenarios set both layers")
+        frameless = sum(1 for _, _, status, _, _ in compare_results if status == "NO-FRAME")
+        say(f"split compare: {len(compares) - layered - frameless - len(compare_failed)} passed, "
+            f"{len(compare_failed)} failed, {layered} not compared as their scenarios set both layers, "
+            f"{frameless} not compared as they issue no crossing")
     say(f"results: {results_path}")
     say(f"test: {passed} passed, {len(failed)} failed")
     return 1 if failed or compare_failed else 0

@@ -3911,7 +3911,8 @@ def compare_unsplit(scenario, log=print):
         return [f"the split file issues {len(crossings_issued[0])} crossings, "
                 f"the unsplit one {len(crossings_issued[1])}"]
     if not crossings_issued[0]:
-        return ["no crossing is issued, so no frame is compared"]
+        log("gen_scenario: neither file issues a crossing, so there is no jet frame to compare")
+        return []
     split, unsplit = frames
     differ = np.flatnonzero((split != unsplit).any(axis=(1, 2)))
     problems = []
