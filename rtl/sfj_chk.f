@@ -1,3 +1,4 @@
+rtl/chk/sfj_chk_pkg.sv
 rtl/chk/sfj_rx_chk.sv
 rtl/chk/sfj_ttc_chk.sv
 rtl/chk/sfj_cond_chk.sv

@@ -10,7 +10,7 @@ import time
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[2]
-FAIL_LINE = re.compile(r"assertion failed", re.IGNORECASE)
+FAIL_LINE = re.compile(r"ERROR: \S+: assertion (\S+) failed")
 
 
 def read_table(path):
@@ -79,11 +79,10 @@ def run_bug(row, out, tests):
     if not sim_log.exists():
         return name, False, seconds, f"no simulator log {sim_log}"
     fired = []
-    lines = sim_log.read_text(errors="replace").splitlines()
-    for index, line in enumerate(lines):
-        if FAIL_LINE.search(line) and index + 1 < len(lines):
-            scope = re.sub(r"\[\d+\]", "", lines[index + 1].split("Scope:")[-1].strip())
-            label = scope.split(".")[-1]
+    for line in sim_log.read_text(errors="replace").splitlines():
+        match = FAIL_LINE.search(line)
+        if match:
+            label = re.sub(r"\[\d+\]", "", match.group(1)).split(".")[-1]
             if label not in fired:
                 fired.append(label)
     caught = twin in fired

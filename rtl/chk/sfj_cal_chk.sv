@@ -34,19 +34,22 @@ module sfj_cal_chk (
       slot
   ) + 1'b1 && s_tok[`SFJ_TOK_XNUM] == $past(
       s_tok[`SFJ_TOK_XNUM]
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Check the group field, which picks the eta bin
   a_group :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     valid |-> s_tok[`SFJ_TOK_GVALID] == (slot >= FIRST_GROUP_SLOT) &&
       (!s_tok[`SFJ_TOK_GVALID] ||
-       (s_tok[`SFJ_TOK_GROUP] == slot - FIRST_GROUP_SLOT && s_tok[`SFJ_TOK_GROUP] < GROUPS)));
+       (s_tok[`SFJ_TOK_GROUP] == slot - FIRST_GROUP_SLOT && s_tok[`SFJ_TOK_GROUP] < GROUPS)))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Check that a swap loads ahead of every candidate of its crossing
   a_swap_slot_empty :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-    valid && s_tok[`SFJ_TOK_FIRST] |-> !s_tok[`SFJ_TOK_GVALID]);
+    valid && s_tok[`SFJ_TOK_FIRST] |-> !s_tok[`SFJ_TOK_GVALID])
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Check the token delay
   // Count clocks since reset, so the delay is checked only once every stage
@@ -61,7 +64,8 @@ module sfj_cal_chk (
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     since_reset >= DEPTH |-> m_tok == $past(
       s_tok, DEPTH
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   genvar i;
   generate
@@ -73,12 +77,14 @@ module sfj_cal_chk (
       // Check that the row agrees with the group
       a_row_in_group :
       assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-        valid && record[`SFJ_CS_VALID] |-> gvalid && row[`SFJ_ROW_W-1:2] == s_tok[`SFJ_TOK_GROUP]);
+        valid && record[`SFJ_CS_VALID] |-> gvalid && row[`SFJ_ROW_W-1:2] == s_tok[`SFJ_TOK_GROUP])
+      else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
       // Check that an empty slot leaves as zero
       a_empty_zero :
       assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-        !jet[`SFJ_JET_VALID] |-> jet == {`SFJ_JET_W{1'b0}});
+        !jet[`SFJ_JET_VALID] |-> jet == {`SFJ_JET_W{1'b0}})
+      else sfj_chk_pkg::assertion_failed($sformatf("%m"));
     end
   endgenerate
 

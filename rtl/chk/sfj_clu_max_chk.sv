@@ -157,24 +157,29 @@ module sfj_clu_max_chk #(
   // Pass the token on unchanged
   a_token_kept :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      warm_reg[LAG-1] |-> (m_tok == tok_line[LAG-1]));
+      warm_reg[LAG-1] |-> (m_tok == tok_line[LAG-1]))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_no_group_no_cand :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      !m_tok[`SFJ_TOK_GVALID] |-> (m_cand == '0));
+      !m_tok[`SFJ_TOK_GVALID] |-> (m_cand == '0))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // No two RoIs within one anchor, inside a group and across two groups
   a_spaced :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) !crowded(roi));
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) !crowded(roi))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_spaced_across :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) follows |-> !crowded_across(
       tail_reg, roi[0+:CORE_COLS]
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // At most 16 RoIs in a group
   a_at_most_16 :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) $countones(roi) <= BOUND);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) $countones(roi) <= BOUND)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // No RoI in row 39
   // Its core is part of the core of its earlier neighbour in row 38, so
@@ -182,29 +187,35 @@ module sfj_clu_max_chk #(
   a_no_roi_row_39 :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
       (roi_decided && (int'(roi_tok_reg[`SFJ_TOK_GROUP]) == GROUPS - 1)) |->
-      (roi[(ROWS-1)*CORE_COLS+:CORE_COLS] == '0));
+      (roi[(ROWS-1)*CORE_COLS+:CORE_COLS] == '0))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Candidates of both lists are RoIs
   a_eg_is_roi :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      warm_reg[LAG-1] |-> ((m_cand[`SFJ_CLU_EG*CORE+:CORE] & ~roi_out) == '0));
+      warm_reg[LAG-1] |-> ((m_cand[`SFJ_CLU_EG*CORE+:CORE] & ~roi_out) == '0))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_tau_is_roi :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      warm_reg[LAG-1] |-> ((m_cand[`SFJ_CLU_TAU*CORE+:CORE] & ~roi_out) == '0));
+      warm_reg[LAG-1] |-> ((m_cand[`SFJ_CLU_TAU*CORE+:CORE] & ~roi_out) == '0))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // RoIs and candidates follow the definitions over the sums at the input
   a_roi_reference :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      warm_reg[0] |-> (roi == roi_expect_reg));
+      warm_reg[0] |-> (roi == roi_expect_reg))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_eg_reference :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      warm_reg[LAG-1] |-> (m_cand[`SFJ_CLU_EG*CORE+:CORE] == eg_expect_out));
+      warm_reg[LAG-1] |-> (m_cand[`SFJ_CLU_EG*CORE+:CORE] == eg_expect_out))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_tau_reference :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      warm_reg[LAG-1] |-> (m_cand[`SFJ_CLU_TAU*CORE+:CORE] == tau_expect_out));
+      warm_reg[LAG-1] |-> (m_cand[`SFJ_CLU_TAU*CORE+:CORE] == tau_expect_out))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // The active thresholds change only in the clock after a swapping first
   // slot, so every slot of a crossing uses one set
@@ -213,13 +224,15 @@ module sfj_clu_max_chk #(
       swap_first
   ) |-> $stable(
       thresholds
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_thresholds_in_crossing :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
       (s_tok[`SFJ_TOK_VALID] && (s_tok[`SFJ_TOK_SLOT] >= 4'd2)) |-> $stable(
       thresholds
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
 endmodule
 

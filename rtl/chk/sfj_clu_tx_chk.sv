@@ -93,11 +93,13 @@ module sfj_clu_tx_chk (
 
   a_flags_ring_kept :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      (!start || (flags_level_reg != 3'd0)) && (!s_flags_valid || start || (flags_level_reg != 3'd4)));
+      (!start || (flags_level_reg != 3'd0)) && (!s_flags_valid || start || (flags_level_reg != 3'd4)))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_count_ring_kept :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      (!start || (count_level_reg != 3'd0)) && (!count_write || start || (count_level_reg != 3'd4)));
+      (!start || (count_level_reg != 3'd0)) && (!count_write || start || (count_level_reg != 3'd4)))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Follow the frame: CRC, counts and the words of both lists
   logic [31:0] crc_reg;
@@ -128,33 +130,39 @@ module sfj_clu_tx_chk (
   // Frame structure
   a_idle_zero :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      !m_clu_valid |-> (m_clu_data == '0) && !m_clu_first && (m_clu_beat == 4'd0));
+      !m_clu_valid |-> (m_clu_data == '0) && !m_clu_first && (m_clu_beat == 4'd0))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_first_at_beat_0 :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      m_clu_valid |-> (m_clu_first == (m_clu_beat == 4'd0)));
+      m_clu_valid |-> (m_clu_first == (m_clu_beat == 4'd0)))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_beats_in_order :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
       m_clu_valid && (m_clu_beat != 4'd11) |=> m_clu_valid && (m_clu_beat == $past(
       m_clu_beat
-  ) + 4'd1));
+  ) + 4'd1))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_start_at_beat_0 :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) $rose(
       m_clu_valid
-  ) |-> m_clu_first);
+  ) |-> m_clu_first)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_unused_zero :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
       m_clu_valid |-> (m_clu_data & ~allowed(
       m_clu_beat
-  )) == '0);
+  )) == '0)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // CRC of beats 0 to 10, against the checker's own bitwise CRC
   a_crc :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      m_clu_valid && (m_clu_beat == 4'd11) |-> m_clu_data[31:0] == ~crc_reg);
+      m_clu_valid && (m_clu_beat == 4'd11) |-> m_clu_data[31:0] == ~crc_reg)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Counts of the crossing
   for (genvar list = 0; list < LISTS; list++) begin : g_list
@@ -163,7 +171,8 @@ module sfj_clu_tx_chk (
 
     a_count_bound :
     assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-        m_clu_valid && (m_clu_beat == 4'd1) |-> (count <= MAX_COUNT) && (isolated <= count));
+        m_clu_valid && (m_clu_beat == 4'd1) |-> (count <= MAX_COUNT) && (isolated <= count))
+    else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
     // Entries sorted best first with ties to lower eta and then lower phi,
     // empty entries last, and exactly the listed share of the count
@@ -179,7 +188,8 @@ module sfj_clu_tx_chk (
           (word[`SFJ_OC_VALID] || (word == '0)) &&
           (!word[`SFJ_OC_VALID] ||
           ((word[`SFJ_OC_PHI] >= `SFJ_CORE_FIRST) && (word[`SFJ_OC_PHI] <= `SFJ_CORE_LAST) &&
-          (word[`SFJ_OC_ETA] < ROWS))));
+          (word[`SFJ_OC_ETA] < ROWS))))
+      else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
       if (entry > 0) begin : g_order
         wire [WORD_W-1:0] previous = words_now[(list*LIST+entry-1)*WORD_W+:WORD_W];
@@ -188,7 +198,8 @@ module sfj_clu_tx_chk (
         assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
             m_clu_valid && (m_clu_beat == 4'(3 + 2 * list)) |-> in_order(
             previous, word
-        ));
+        ))
+        else sfj_chk_pkg::assertion_failed($sformatf("%m"));
       end
     end
   end

@@ -236,42 +236,52 @@ module sfj_clu_win_chk (
   // Pass the token on with only the group rewritten
   a_token_kept :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      warm_reg[LAG-1] |-> ((m_tok & KEPT) == (in_tok_line[LAG-1] & KEPT)));
+      warm_reg[LAG-1] |-> ((m_tok & KEPT) == (in_tok_line[LAG-1] & KEPT)))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Label slot j+1 with anchor group j
   a_group_slot :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
       out_decided |-> (m_tok[`SFJ_TOK_VALID] && (m_tok[`SFJ_TOK_SLOT] >= 4'd1) &&
-      (out_group == m_tok[`SFJ_TOK_SLOT] - 4'd1) && (int'(out_group) < GROUPS)));
+      (out_group == m_tok[`SFJ_TOK_SLOT] - 4'd1) && (int'(out_group) < GROUPS)))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Decide exactly when table group j+1, or the flush slot after group 9,
   // follows group j in the next clock of its crossing
   a_group_follows :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      warm_reg[LAG] |-> (out_decided == follows));
+      warm_reg[LAG] |-> (out_decided == follows))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Every table group that the decision reads belongs to the crossing
   a_tables_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) out_decided |-> tables_held);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) out_decided |-> tables_held)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Each quantity equals its definition over the towers
   a_roi_sum :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) out_decided |-> roi_ok);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) out_decided |-> roi_ok)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_had_core :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) out_decided |-> had_core_ok);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) out_decided |-> had_core_ok)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_ring :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) out_decided |-> ring_ok);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) out_decided |-> ring_ok)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_em_cluster :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) out_decided |-> cluster_ok);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) out_decided |-> cluster_ok)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_core_sat :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) out_decided |-> sat_ok);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) out_decided |-> sat_ok)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_window_bad :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) out_decided |-> bad_ok);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) out_decided |-> bad_ok)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
 endmodule
 

@@ -234,41 +234,53 @@ module sfj_cond_chk (
 
   // Token passes unchanged
   token_registered :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) settled_reg |-> token_same);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) settled_reg |-> token_same)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Slots follow each other
   slot_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) slot_bounded);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) slot_bounded)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   slot_first :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) first_at_zero);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) first_at_zero)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   slot_next :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      settled_reg && valid_reg && slot_reg != LAST_SLOT |-> slot_step);
+      settled_reg && valid_reg && slot_reg != LAST_SLOT |-> slot_step)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   slot_after_last :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      settled_reg && valid_reg && slot_reg == LAST_SLOT |-> slot_restart);
+      settled_reg && valid_reg && slot_reg == LAST_SLOT |-> slot_restart)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Group is the slot
   group_field :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) group_is_slot);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) group_is_slot)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Flush slots carry zero data
   flush_zero :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) settled_reg && !group_valid |-> data_zero);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) settled_reg && !group_valid |-> data_zero)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Saturated towers keep 1023 and centres copy their towers
   data_check :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) settled_reg |-> data_consistent);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) settled_reg |-> data_consistent)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Every output follows its definition
   jet_tower :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) settled_reg |-> jet_as_defined);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) settled_reg |-> jet_as_defined)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   jet_seed :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) settled_reg |-> seed_as_defined);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) settled_reg |-> seed_as_defined)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   em_layer :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) settled_reg |-> em_as_defined);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) settled_reg |-> em_as_defined)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   had_layer :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) settled_reg |-> had_as_defined);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) settled_reg |-> had_as_defined)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
 endmodule
 

@@ -80,30 +80,38 @@ module sfj_csr_chk #(
 
   // APB handshake
   a_no_ready_after_reset :
-  assert property (@(posedge clk) !rst_n |=> !s_apb_pready);
+  assert property (@(posedge clk) !rst_n |=> !s_apb_pready)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_error_with_ready :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) s_apb_pslverr |-> s_apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) s_apb_pslverr |-> s_apb_pready)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_ready_in_access :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-                   s_apb_pready |-> s_apb_psel && s_apb_penable);
+                   s_apb_pready |-> s_apb_psel && s_apb_penable)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_ready_one_clock :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) s_apb_pready |=> !s_apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) s_apb_pready |=> !s_apb_pready)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_data_with_ready :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) !s_apb_pready |-> s_apb_prdata == 32'd0);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) !s_apb_pready |-> s_apb_prdata == 32'd0)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_write_with_ready :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) write_apply |-> s_apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) write_apply |-> s_apb_pready)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_wait_states :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-                   s_apb_psel && s_apb_penable && !s_apb_pready |-> ##[1:3] s_apb_pready);
+                   s_apb_psel && s_apb_penable && !s_apb_pready |-> ##[1:3] s_apb_pready)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_apb_pready);
+  assert property (@(posedge clk) !rst_n |-> !s_apb_pready)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Wait states by kind of access
   // Spy memory words are decoded here from the byte address alone: input
@@ -138,31 +146,37 @@ module sfj_csr_chk #(
   wire setup = s_apb_psel && !s_apb_penable;
 
   a_no_ready_in_setup :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) setup |-> !s_apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) setup |-> !s_apb_pready)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_wait_in_decision :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) setup |=> !s_apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) setup |=> !s_apb_pready)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_register_one_wait :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-                   setup && !spy_word |=> !s_apb_pready ##1 s_apb_pready);
+                   setup && !spy_word |=> !s_apb_pready ##1 s_apb_pready)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_spy_gap_refused :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-                   setup && spy_gap |=> !s_apb_pready ##1 s_apb_pready && s_apb_pslverr);
+                   setup && spy_gap |=> !s_apb_pready ##1 s_apb_pready && s_apb_pslverr)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // The macros get the row and word of the bus address
   a_spy_in_row :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
                    ram_apb_read && !ram_apb_out |->
                    in_spy_word && int'(ram_apb_row) == in_row_number &&
-                   int'(ram_apb_word) == in_word_number);
+                   int'(ram_apb_word) == in_word_number)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_spy_out_row :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
                    ram_apb_read && ram_apb_out |->
                    out_spy_word && int'(ram_apb_row) == out_row_number &&
-                   int'(ram_apb_word[3:0]) == out_word_number);
+                   int'(ram_apb_word[3:0]) == out_word_number)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Count the wait states of the transfer in progress
   logic [2:0] waits;
@@ -180,53 +194,65 @@ module sfj_csr_chk #(
 
   a_accepted_spy_word_three_waits :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-                   s_apb_pready && access_spy_word && !s_apb_pslverr |-> waits == 3'd3);
+                   s_apb_pready && access_spy_word && !s_apb_pslverr |-> waits == 3'd3)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_refused_spy_word_one_wait :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-                   s_apb_pready && access_spy_word && s_apb_pslverr |-> waits == 3'd1);
+                   s_apb_pready && access_spy_word && s_apb_pslverr |-> waits == 3'd1)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Copies of the setup clock and the write they decide
   a_copies_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
                    s_apb_psel && s_apb_penable |->
                    copy_addr == s_apb_paddr && copy_write == s_apb_pwrite &&
-                   (!s_apb_pwrite || (copy_wdata == s_apb_pwdata && copy_wstrb == s_apb_pstrb)));
+                   (!s_apb_pwrite || (copy_wdata == s_apb_pwdata && copy_wstrb == s_apb_pstrb)))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_write_applied_on_completion :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-                   write_apply |-> s_apb_pwrite && !s_apb_pslverr);
+                   write_apply |-> s_apb_pwrite && !s_apb_pslverr)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_accepted_write_applied :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-                   s_apb_pready && s_apb_pwrite && !s_apb_pslverr && !access_spy_word |-> write_apply);
+                   s_apb_pready && s_apb_pwrite && !s_apb_pslverr && !access_spy_word |-> write_apply)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Read data leaves from a register
   a_prdata_from_register :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) s_apb_prdata === prdata_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) s_apb_prdata === prdata_reg)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_refused_read_zero :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-                   s_apb_pready && !access_write && s_apb_pslverr |-> s_apb_prdata == 32'd0);
+                   s_apb_pready && !access_write && s_apb_pslverr |-> s_apb_prdata == 32'd0)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_register_read_word_held :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
                    s_apb_pready && !access_write && !access_spy_word |-> s_apb_prdata === $past(
       read_data
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Command pulses
   a_swap_req_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_swap_req |=> !m_swap_req);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_swap_req |=> !m_swap_req)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_resync_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_resync |=> !m_resync);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_resync |=> !m_resync)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_lat_clear_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_lat_clear |=> !m_lat_clear);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_lat_clear |=> !m_lat_clear)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_cnt_clear_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) cnt_clear |=> !cnt_clear);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) cnt_clear |=> !cnt_clear)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Counters step by at most one and never wrap
   logic clear_prev;
@@ -263,45 +289,54 @@ module sfj_csr_chk #(
     a_count_step :
     assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
                      prev_valid && !clear_prev |->
-                     count == count_prev || {1'b0, count} == {1'b0, count_prev} + 1'b1);
+                     count == count_prev || {1'b0, count} == {1'b0, count_prev} + 1'b1)
+    else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
     a_count_clear :
-    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) prev_valid && clear_prev |-> count <= 1);
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) prev_valid && clear_prev |-> count <= 1)
+    else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
     a_count_exact :
     assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
                      prev_valid |->
                      count == (clear_prev ? COUNT_W'(events_prev[counter]) :
-                               (events_prev[counter] && count_prev != '1) ? count_prev + 1'b1 : count_prev));
+                               (events_prev[counter] && count_prev != '1) ? count_prev + 1'b1 : count_prev))
+    else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   end
 
   // Timing that the spy relies on
   a_flags_after_first_token :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-                   s_flags_valid |-> first_delay[FLAGS_DELAY-1]);
+                   s_flags_valid |-> first_delay[FLAGS_DELAY-1])
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_spy_beat_matches_token :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-                   s_spy_in_valid |-> tok_valid && tok_slot == s_spy_in_beat);
+                   s_spy_in_valid |-> tok_valid && tok_slot == s_spy_in_beat)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Spy ring and playback
   a_record_while_capturing :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-                   m_spy_rec |-> spy_state == ST_ARMED || spy_state == ST_TRIGGERED);
+                   m_spy_rec |-> spy_state == ST_ARMED || spy_state == ST_TRIGGERED)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_play_whole_crossing :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) $rose(
       m_play_valid
-  ) |-> m_play_valid [* `SFJ_BEATS]);
+  ) |-> m_play_valid [* `SFJ_BEATS])
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Memory addresses follow the ring state alone
   wire capturing = spy_state == ST_ARMED || spy_state == ST_TRIGGERED;
 
   a_capture_while_capturing :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) ram_capture || ram_output |-> capturing);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) ram_capture || ram_output |-> capturing)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_apb_while_not_capturing :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) ram_apb_read || ram_apb_write |-> !capturing);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) ram_apb_read || ram_apb_write |-> !capturing)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // WIN_HEIGHT
   // The write is judged from the bus in its decision clock, where APB still
@@ -343,26 +378,30 @@ module sfj_csr_chk #(
   wire height_read = height_access && !s_apb_pwrite;
 
   a_height_legal :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) height_legal(height_word));
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) height_legal(height_word))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_height_illegal_refused :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) height_write && !height_legal(
       height_after
-  ) |=> s_apb_pready && s_apb_pslverr);
+  ) |=> s_apb_pready && s_apb_pslverr)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_height_illegal_unchanged :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) height_write && !height_legal(
       height_after
   ) |=> $stable(
       m_cfg_height
-  ) [* 2]);
+  ) [* 2])
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_height_busy_refused :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
                    height_write && s_swap_busy |=> s_apb_pready && s_apb_pslverr ##0
                    $stable(
       m_cfg_height
-  ) [* 2]);
+  ) [* 2])
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Accepted writes leave the merged set, reads return the held one
   logic [`SFJ_SIZES*FIELD_W-1:0] height_expected;
@@ -374,14 +413,16 @@ module sfj_csr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
                    height_write && !s_swap_busy && height_legal(
       height_after
-  ) |=> s_apb_pready && !s_apb_pslverr ##1 height_word == height_expected);
+  ) |=> s_apb_pready && !s_apb_pslverr ##1 height_word == height_expected)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_height_read :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
                    height_read |=> s_apb_pready && !s_apb_pslverr &&
                    s_apb_prdata == {20'd0, $past(
       height_word
-  )});
+  )})
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Cluster path registers
   // Each is checked against the value that the bus write leaves in it,
@@ -473,32 +514,39 @@ module sfj_csr_chk #(
   end
 
   a_clu_reset_value :
-  assert property (@(posedge clk) !rst_n |=> clu_values == CLU_RESETS);
+  assert property (@(posedge clk) !rst_n |=> clu_values == CLU_RESETS)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_clu_read :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-                   clu_read_done |-> s_apb_pready && !s_apb_pslverr && s_apb_prdata == clu_expected);
+                   clu_read_done |-> s_apb_pready && !s_apb_pslverr && s_apb_prdata == clu_expected)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_clu_written :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-                   clu_write_done |-> s_apb_pready && !s_apb_pslverr);
+                   clu_write_done |-> s_apb_pready && !s_apb_pslverr)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_clu_written_value :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-                   clu_write_held |-> clu_values[clu_index_held] == clu_expected);
+                   clu_write_held |-> clu_values[clu_index_held] == clu_expected)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_clu_busy_refused :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-                   clu_refused_done |-> s_apb_pready && s_apb_pslverr && clu_values == clu_before);
+                   clu_refused_done |-> s_apb_pready && s_apb_pslverr && clu_values == clu_before)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_clu_busy_unchanged :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-                   clu_refused_held |-> clu_values == clu_before);
+                   clu_refused_held |-> clu_values == clu_before)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_one_memory_user :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) $onehot0(
       {ram_capture, ram_play, ram_apb_read, ram_apb_write}
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
 endmodule
 

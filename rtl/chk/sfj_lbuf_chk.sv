@@ -199,48 +199,61 @@ module sfj_lbuf_chk (
 
   // Token passes with the group rewritten
   token_fields :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) settled_reg |-> token_kept);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) settled_reg |-> token_kept)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Slots follow each other
   slot_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) slot_bounded);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) slot_bounded)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   slot_first :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) first_at_zero);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) first_at_zero)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   slot_next :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      settled_reg && valid_reg && slot_reg != LAST_SLOT |-> slot_step);
+      settled_reg && valid_reg && slot_reg != LAST_SLOT |-> slot_step)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   slot_after_last :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      settled_reg && valid_reg && slot_reg == LAST_SLOT |-> slot_restart);
+      settled_reg && valid_reg && slot_reg == LAST_SLOT |-> slot_restart)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Window group j rides slot j+2
   group_field :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) group_behind_slot);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) group_behind_slot)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Window groups follow -1 to 9 within a crossing
   group_next :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      settled_reg && group_valid_reg && slot_reg != LAST_SLOT |-> group_step);
+      settled_reg && group_valid_reg && slot_reg != LAST_SLOT |-> group_step)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Input group is the slot
   input_group_field :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) in_group_is_slot);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) in_group_is_slot)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Active heights are legal, change only at a loading first slot and
   // follow the configuration
   height_range :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) heights_legal);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) heights_legal)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   height_held :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      settled_reg && height != height_reg |-> height_load_reg);
+      settled_reg && height != height_reg |-> height_load_reg)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   height_loaded :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) height == heights);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) height == heights)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Rows of the window group come from this crossing
   rows_bottom_top :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) group_valid |-> rows_selected);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) group_valid |-> rows_selected)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   centre_rows :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) group_valid |-> centres_regrouped);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) group_valid |-> centres_regrouped)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
 endmodule
 

@@ -92,11 +92,13 @@ module sfj_lmax_chk (
 
   a_window_group_slot :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      s_tok[`SFJ_TOK_GVALID] |-> (in_windowed && (in_group == in_slot - 4'd2)));
+      s_tok[`SFJ_TOK_GVALID] |-> (in_windowed && (in_group == in_slot - 4'd2)))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_window_group_every_slot :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      in_windowed |-> s_tok[`SFJ_TOK_GVALID]);
+      in_windowed |-> s_tok[`SFJ_TOK_GVALID])
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_window_group_follows :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
@@ -106,21 +108,24 @@ module sfj_lmax_chk (
       in_group
   ) + 4'd1) && (s_tok[`SFJ_TOK_XNUM] == $past(
       s_tok[`SFJ_TOK_XNUM]
-  ))));
+  ))))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Pass the token on with only the group rewritten
   a_token_kept :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
       (warm_reg >= LAG) |-> ((m_tok & KEPT) == ($past(
       s_tok, LAG
-  ) & KEPT)));
+  ) & KEPT)))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Label slot j+2 with group j
   a_group_slot :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
       m_tok[`SFJ_TOK_GVALID] |-> (m_tok[`SFJ_TOK_VALID] &&
       (m_tok[`SFJ_TOK_SLOT] >= GROUP_SLOT_LAG) &&
-      (m_tok[`SFJ_TOK_GROUP] == m_tok[`SFJ_TOK_SLOT] - GROUP_SLOT_LAG)));
+      (m_tok[`SFJ_TOK_GROUP] == m_tok[`SFJ_TOK_SLOT] - GROUP_SLOT_LAG)))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Decide row group j only from window groups j-1 and j of one crossing
   a_group_from_windows :
@@ -135,27 +140,32 @@ module sfj_lmax_chk (
       in_group, LAG + 1
   ) == m_tok[`SFJ_TOK_GROUP] - 4'd1) && ($past(
       s_tok[`SFJ_TOK_XNUM], LAG + 1
-  ) == m_tok[`SFJ_TOK_XNUM])));
+  ) == m_tok[`SFJ_TOK_XNUM])))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_no_group_no_cand :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) !m_tok[`SFJ_TOK_GVALID] |-> (m_cand == '0));
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) !m_tok[`SFJ_TOK_GVALID] |-> (m_cand == '0))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   generate
     for (genvar s = 0; s < SIZES; s++) begin : g_size
       a_at_most_12 :
       assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) $countones(
           m_cand[s*CORE+:CORE]
-      ) <= MAX_CAND);
+      ) <= MAX_CAND)
+      else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
       a_spaced :
       assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) !crowded(
           m_cand[s*CORE+:CORE]
-      ));
+      ))
+      else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
       a_spaced_across :
       assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) follows |-> !crowded_across(
           tail_reg[s*2*COLS+:2*COLS], m_cand[s*CORE+:2*COLS]
-      ));
+      ))
+      else sfj_chk_pkg::assertion_failed($sformatf("%m"));
     end
   endgenerate
 

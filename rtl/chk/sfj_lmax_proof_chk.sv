@@ -135,10 +135,12 @@ module sfj_lmax_proof_chk (
     end
 
     a_proof_spaced :
-    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) crowded == '0);
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) crowded == '0)
+    else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
     a_proof_spaced_across :
-    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) linked |-> (crowded_across == '0));
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) linked |-> (crowded_across == '0))
+    else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
     // Apply the rule of the local maximum with plain key comparisons
     // Rows 0 to 3 of the decided group and their neighbours two rows away
@@ -184,7 +186,8 @@ module sfj_lmax_proof_chk (
     end
 
     a_proof_order :
-    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) cand == expected);
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) cand == expected)
+    else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   end
 
 endmodule

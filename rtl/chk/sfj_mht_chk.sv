@@ -74,41 +74,50 @@ module sfj_mht_chk (
 
   // Check the invariant of the column pick
   a_two_per_column :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) &column_full);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) &column_full)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Check that the column sums clear at group 0 and never overflow
   a_clear_from_token :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-    group_first_reg == (group_valid && pick_tok_reg[`SFJ_TOK_GROUP] == 4'd0));
+    group_first_reg == (group_valid && pick_tok_reg[`SFJ_TOK_GROUP] == 4'd0))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_clear_at_first_group :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     group_first_reg |=> colsum_reg == $past(
       group_sum_low(group_sum)
   ) && sat_reg == $past(
       pick_sat_reg
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_column_add :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     group_valid && !group_first_reg |=> colsum_reg == $past(
       group_sum_low(running_sum)
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_column_fits :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     group_valid |-> group_sum_high(
       group_first_reg ? group_sum : running_sum
-  ) == '0);
+  ) == '0)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Check that every copy is read out before the next one
   a_copy_read_out :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-    copy_load |-> !pending || vector_last);
+    copy_load |-> !pending || vector_last)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_copy_at_last_group :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-    copy_load |-> group_valid && pick_tok_reg[`SFJ_TOK_GROUP] == 4'd9);
+    copy_load |-> group_valid && pick_tok_reg[`SFJ_TOK_GROUP] == 4'd9)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_read_of_copy :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) read_reg |-> pending);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) read_reg |-> pending)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_result_of_copy :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) vector_last |-> pending);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) vector_last |-> pending)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Check that the tables change only with the copy of a swapping crossing
   a_tables_at_swap :
@@ -116,22 +125,26 @@ module sfj_mht_chk (
       cos_reg
   ) && $stable(
       sin_reg
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_tables_steady_in_read :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) read_reg |=> $stable(
       cos_reg
   ) && $stable(
       sin_reg
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Check that the result changes once per crossing
   a_result_held :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) !vector_last |=> $stable(
       {m_mht_xnum, m_mht_x, m_mht_y, m_mht_sat}
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_result_once_per_crossing :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-    vector_last |-> since_result >= WAIT_W'(CROSSING_CLOCKS - 1));
+    vector_last |-> since_result >= WAIT_W'(CROSSING_CLOCKS - 1))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   function automatic logic [NS*COLS*COLSUM_W-1:0] group_sum_low(
       input logic [NS*COLS*(COLSUM_W+1)-1:0] sums);

@@ -42,7 +42,8 @@ module sfj_pu_chk (
       cond_slot
   ) + 1'b1 && s_cond_tok[`SFJ_TOK_XNUM] == $past(
       s_cond_tok[`SFJ_TOK_XNUM]
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_cmp_slot_step :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     cmp_valid && cmp_slot != LAST_SLOT |=>
@@ -50,17 +51,20 @@ module sfj_pu_chk (
       cmp_slot
   ) + 1'b1 && s_tok[`SFJ_TOK_XNUM] == $past(
       s_tok[`SFJ_TOK_XNUM]
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Check group fields against the slots
   a_cond_group :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     cond_valid |-> s_cond_tok[`SFJ_TOK_GVALID] == (cond_slot < GROUPS) &&
-      (!s_cond_tok[`SFJ_TOK_GVALID] || s_cond_tok[`SFJ_TOK_GROUP] == cond_slot));
+      (!s_cond_tok[`SFJ_TOK_GVALID] || s_cond_tok[`SFJ_TOK_GROUP] == cond_slot))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_cmp_group :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     cmp_valid |-> s_tok[`SFJ_TOK_GVALID] == (cmp_slot >= FIRST_GROUP_SLOT) &&
-      (!s_tok[`SFJ_TOK_GVALID] || s_tok[`SFJ_TOK_GROUP] == cmp_slot - FIRST_GROUP_SLOT));
+      (!s_tok[`SFJ_TOK_GVALID] || s_tok[`SFJ_TOK_GROUP] == cmp_slot - FIRST_GROUP_SLOT))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Check that a slot without a group comes ahead of group 0
   a_cond_gap_before_group0 :
@@ -68,7 +72,8 @@ module sfj_pu_chk (
     s_cond_tok[`SFJ_TOK_GVALID] && s_cond_tok[`SFJ_TOK_GROUP] == 4'd0 |->
       !$past(
       s_cond_tok[`SFJ_TOK_GVALID]
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Check that each pileup meets its own group
   a_pile_meets_group :
@@ -76,7 +81,8 @@ module sfj_pu_chk (
     cmp_valid && s_tok[`SFJ_TOK_GVALID] |->
       pile_tok_reg[`SFJ_TOK_VALID] && pile_tok_reg[`SFJ_TOK_GVALID] &&
       pile_tok_reg[`SFJ_TOK_XNUM] == s_tok[`SFJ_TOK_XNUM] &&
-      pile_tok_reg[`SFJ_TOK_GROUP] == s_tok[`SFJ_TOK_GROUP]);
+      pile_tok_reg[`SFJ_TOK_GROUP] == s_tok[`SFJ_TOK_GROUP])
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Check the half heights
   localparam int HW = `SFJ_HEIGHT_W;
@@ -104,13 +110,15 @@ module sfj_pu_chk (
       height_reg
   ) && heights_legal(
       diff_height_reg
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_cond_heights_steady :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     s_cond_tok[`SFJ_TOK_VALID] && !s_cond_tok[`SFJ_TOK_FIRST] |=> $stable(
       height_reg
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // The upper halves of group 9 are differenced while slot 10 is in
   // old_tok_reg, so the copy must hold until the next first slot
@@ -119,7 +127,8 @@ module sfj_pu_chk (
     old_tok_reg[`SFJ_TOK_VALID] && !old_tok_reg[`SFJ_TOK_FIRST] |->
       diff_height_reg == $past(
       diff_height_reg
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Record the heights and densities of each crossing
   // Two banks, picked by the crossing number, because the next crossing
@@ -167,7 +176,8 @@ module sfj_pu_chk (
   a_heights_of_crossing :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     old_tok_reg[`SFJ_TOK_VALID] && old_tok_reg[`SFJ_TOK_GVALID] && diff_heights_known |->
-      diff_height_reg == diff_heights);
+      diff_height_reg == diff_heights)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Keep the prefix of each crossing from the densities
   // The densities leave sfj_pu_row one clock ahead of pair_tok_reg. A bank
@@ -254,7 +264,8 @@ module sfj_pu_chk (
   end
 
   a_pileup :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) pile_wrong == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) pile_wrong == '0)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Check that every candidate lies in its group
   genvar i;
@@ -265,10 +276,12 @@ module sfj_pu_chk (
       a_row_in_group :
       assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
         cmp_valid && s_tok[`SFJ_TOK_GVALID] && record[`SFJ_CS_VALID] |->
-          row[`SFJ_ROW_W-1:2] == s_tok[`SFJ_TOK_GROUP]);
+          row[`SFJ_ROW_W-1:2] == s_tok[`SFJ_TOK_GROUP])
+      else sfj_chk_pkg::assertion_failed($sformatf("%m"));
       a_no_candidate_without_group :
       assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-        !(cmp_valid && s_tok[`SFJ_TOK_GVALID]) |-> !record[`SFJ_CS_VALID]);
+        !(cmp_valid && s_tok[`SFJ_TOK_GVALID]) |-> !record[`SFJ_CS_VALID])
+      else sfj_chk_pkg::assertion_failed($sformatf("%m"));
     end
   endgenerate
 

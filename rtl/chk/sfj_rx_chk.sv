@@ -64,45 +64,57 @@ module sfj_rx_chk (
 
   // Token passes beside the data
   a_tok_delay :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) after_reset |-> m_tok == s_tok_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) after_reset |-> m_tok == s_tok_q)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_data_idle_zero :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      !(tok_valid && m_tok[`SFJ_TOK_GVALID]) |-> m_data == '0);
+      !(tok_valid && m_tok[`SFJ_TOK_GVALID]) |-> m_data == '0)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // One flag set per issued crossing
   a_flags_per_crossing :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_flags_valid == first_line[FLAGS_DELAY-1]);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_flags_valid == first_line[FLAGS_DELAY-1])
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_flags_xnum :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      m_flags_valid |-> m_flags_xnum == xnum_line[FLAGS_DELAY-1]);
+      m_flags_valid |-> m_flags_xnum == xnum_line[FLAGS_DELAY-1])
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_flags_pulse :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      after_reset && flags_valid_q |-> !m_flags_valid);
+      after_reset && flags_valid_q |-> !m_flags_valid)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_flags_idle_zero :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      !m_flags_valid |-> m_flags_miss == '0 && m_flags_mism == '0 && m_flags_crc == '0);
+      !m_flags_valid |-> m_flags_miss == '0 && m_flags_mism == '0 && m_flags_crc == '0)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_flags_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      (m_flags_miss & m_flags_mism) == '0 && (m_flags_crc & (m_flags_miss | m_flags_mism)) == '0);
+      (m_flags_miss & m_flags_mism) == '0 && (m_flags_crc & (m_flags_miss | m_flags_mism)) == '0)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Spy beats run beside the tokens
   a_spy_beat_range :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_spy_valid |-> m_spy_beat <= SLOT_LAST);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_spy_valid |-> m_spy_beat <= SLOT_LAST)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_spy_next_beat :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
       after_reset && spy_valid_q && spy_beat_q != SLOT_LAST |->
-      m_spy_valid && m_spy_beat == spy_beat_q + 4'd1);
+      m_spy_valid && m_spy_beat == spy_beat_q + 4'd1)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_spy_matches_token :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      tok_valid && tok_slot != SLOT_LAST |-> m_spy_valid && m_spy_beat == tok_slot + 4'd1);
+      tok_valid && tok_slot != SLOT_LAST |-> m_spy_valid && m_spy_beat == tok_slot + 4'd1)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Frame entry only in the search window
   a_entry_window :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      lane_enter != '0 |-> s_search && s_phase <= WINDOW_LAST);
+      lane_enter != '0 |-> s_search && s_phase <= WINDOW_LAST)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_entry_once :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      s_phase != '0 |-> (lane_enter & lane_entered) == '0);
+      s_phase != '0 |-> (lane_enter & lane_entered) == '0)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
 endmodule
 

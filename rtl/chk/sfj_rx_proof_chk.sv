@@ -115,15 +115,18 @@ module sfj_rx_proof_chk (
     wire [DW-1:0] expected = (data_slot & crossing_entered) ? history[HISTORY-crossing_phase] : '0;
 
     a_proof_data :
-    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) live |-> (m_data[lane*DW+:DW] == expected));
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) live |-> (m_data[lane*DW+:DW] == expected))
+    else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
     a_proof_miss :
     assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-        live && m_flags_valid |-> (m_flags_miss[lane] == (!flag_entered && !flag_seen)));
+        live && m_flags_valid |-> (m_flags_miss[lane] == (!flag_entered && !flag_seen)))
+    else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
     a_proof_mismatch :
     assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-        live && m_flags_valid |-> (m_flags_mism[lane] == (!flag_entered && flag_seen)));
+        live && m_flags_valid |-> (m_flags_mism[lane] == (!flag_entered && flag_seen)))
+    else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   end
 
 endmodule

@@ -159,38 +159,49 @@ module sfj_sat_chk (
 
   // Token passes unchanged through every stage
   token_registered :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) settled_reg[STAGES-1] |-> token_same);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) settled_reg[STAGES-1] |-> token_same)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Slots follow each other
   slot_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) slot_bounded);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) slot_bounded)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   slot_first :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) first_at_zero);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) first_at_zero)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   slot_next :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      settled_reg[0] && valid_reg && slot_reg != LAST_SLOT |-> slot_step);
+      settled_reg[0] && valid_reg && slot_reg != LAST_SLOT |-> slot_step)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   slot_after_last :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      settled_reg[0] && valid_reg && slot_reg == LAST_SLOT |-> slot_restart);
+      settled_reg[0] && valid_reg && slot_reg == LAST_SLOT |-> slot_restart)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Group is the slot
   group_field :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) group_is_slot);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) group_is_slot)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Tables follow the running reference
   et_table :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) table_due |-> table_match[ET_TABLE]);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) table_due |-> table_match[ET_TABLE])
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   count_tables :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      table_due |-> table_match[NSAT_TABLE] && table_match[NBAD_TABLE]);
+      table_due |-> table_match[NSAT_TABLE] && table_match[NBAD_TABLE])
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   em_table :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) table_due |-> table_match[EM_TABLE]);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) table_due |-> table_match[EM_TABLE])
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   had_table :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) table_due |-> table_match[HAD_TABLE]);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) table_due |-> table_match[HAD_TABLE])
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Layer flags pass aligned with the rows
   layer_flags :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) settled_reg[STAGES-1] |-> flags_same);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) settled_reg[STAGES-1] |-> flags_same)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
 endmodule
 

@@ -78,34 +78,40 @@ module sfj_sort_compact_chk #(
   a_token_kept :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) (warm_reg >= LAG) |-> (m_tok == $past(
       s_tok, LAG
-  )));
+  )))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_no_group_no_cand :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) !s_tok[`SFJ_TOK_GVALID] |-> (s_cand == '0));
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) !s_tok[`SFJ_TOK_GVALID] |-> (s_cand == '0))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   generate
     for (genvar s = 0; s < SIZES; s++) begin : g_size
       a_at_most_bound :
       assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) $countones(
           s_cand[s*CORE+:CORE]
-      ) <= BOUND);
+      ) <= BOUND)
+      else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
       a_slots_ordered :
       assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) (warm_reg >= LAG) |-> slots_ordered(
           m_slot[s*SLOTS*CS_W+:SLOTS*CS_W]
-      ));
+      ))
+      else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
       a_slot_count :
       assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) (warm_reg >= LAG) |-> (valid_slots(
           m_slot[s*SLOTS*CS_W+:SLOTS*CS_W]
       ) == $countones(
           $past(s_cand[s*CORE+:CORE], LAG)
-      )));
+      )))
+      else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
       a_slot_rows :
       assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_tok[`SFJ_TOK_GVALID] |-> rows_in_group(
           m_slot[s*SLOTS*CS_W+:SLOTS*CS_W], m_tok[`SFJ_TOK_GROUP]
-      ));
+      ))
+      else sfj_chk_pkg::assertion_failed($sformatf("%m"));
     end
   endgenerate
 
@@ -172,7 +178,8 @@ module sfj_sort_merge_chk #(
   a_token_kept :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) (warm_reg >= LAG) |-> (m_tok == $past(
       s_tok, LAG
-  )));
+  )))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   generate
     for (genvar s = 0; s < SIZES; s++) begin : g_size
@@ -180,26 +187,30 @@ module sfj_sort_merge_chk #(
       assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
           merge_tok[`SFJ_TOK_GVALID] |-> jets_sorted(
           sorted_jet[s*LIST*JET_W+:LIST*JET_W]
-      ));
+      ))
+      else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
       // The list changes once a pair: it reads empty while group 0 passes
       // and keeps the list after group 2k-1 while group 2k passes
       a_list_empty_at_restart :
       assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
           m_tok[`SFJ_TOK_GVALID] && m_tok[`SFJ_TOK_GROUP] == 4'd0 |->
-          m_list[s*LIST*JET_W+:LIST*JET_W] == '0);
+          m_list[s*LIST*JET_W+:LIST*JET_W] == '0)
+      else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
       a_list_held_at_even :
       assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
           m_tok[`SFJ_TOK_GVALID] && m_tok[`SFJ_TOK_GROUP] != 4'd0 && m_tok[`SFJ_TOK_GROUP] % 2 == 0 |->
           m_list[s*LIST*JET_W+:LIST*JET_W] == $past(
           m_list[s*LIST*JET_W+:LIST*JET_W]
-      ));
+      ))
+      else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
       a_list_sorted :
       assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_tok[`SFJ_TOK_GVALID] |-> jets_sorted(
           m_list[s*LIST*JET_W+:LIST*JET_W]
-      ));
+      ))
+      else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
       // Groups merge in pairs, in the clock after the odd group's compare
       for (genvar p = 0; p < LIST; p++) begin : g_place
@@ -207,7 +218,8 @@ module sfj_sort_merge_chk #(
         assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
             merge_tok[`SFJ_TOK_GVALID] && merge_tok[`SFJ_TOK_GROUP] % 2 == 1 |-> $onehot(
             select[(s*LIST+p)*CHOICES+:CHOICES]
-        ));
+        ))
+        else sfj_chk_pkg::assertion_failed($sformatf("%m"));
       end
     end
   endgenerate

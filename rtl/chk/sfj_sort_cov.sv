@@ -304,7 +304,8 @@ module sfj_sort_merge_cov_size #(
   always_ff @(posedge clk) rst_n_past <= rst_n;
 
   a_tie_order :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) pair_out |-> tie_order_kept);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) pair_out |-> tie_order_kept)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   c_tie_list :
   cover property (@(posedge clk) disable iff (!rst_n || !COUNTED) group_out && tie_with_list);

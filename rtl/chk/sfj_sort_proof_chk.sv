@@ -116,11 +116,13 @@ module sfj_sort_compact_proof_chk #(
       a_proof_record :
       assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
           warm_done && record[0] |->
-          in_group && cand[position] && (record == expected));
+          in_group && cand[position] && (record == expected))
+      else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
       a_proof_empty_zero :
       assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-          warm_done && !record[0] |-> (record == '0));
+          warm_done && !record[0] |-> (record == '0))
+      else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
       if (k > 0) begin : g_order
         wire [CS_W-1:0] previous = slot[(k-1)*CS_W+:CS_W];
@@ -128,7 +130,8 @@ module sfj_sort_compact_proof_chk #(
         a_proof_raster_order :
         assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
             warm_done && record[0] |->
-            previous[0] && (slot_position[(k-1)*POSITION_W+:POSITION_W] < position));
+            previous[0] && (slot_position[(k-1)*POSITION_W+:POSITION_W] < position))
+        else sfj_chk_pkg::assertion_failed($sformatf("%m"));
       end
     end
 
@@ -143,7 +146,8 @@ module sfj_sort_compact_proof_chk #(
       end
 
       a_proof_found :
-      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) warm_done && cand[p] |-> found);
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) warm_done && cand[p] |-> found)
+      else sfj_chk_pkg::assertion_failed($sformatf("%m"));
     end
   end
 
@@ -218,7 +222,8 @@ module sfj_sort_bitonic_level_proof_chk #(
   // The level has no reset. A four-state input with unknown bits gives an
   // unknown output, so only known inputs are checked.
   a_proof_level :
-  assert property (@(posedge clk) !$isunknown(s_entry) |=> (m_entry == $past(expected)));
+  assert property (@(posedge clk) !$isunknown(s_entry) |=> (m_entry == $past(expected)))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
 endmodule
 
@@ -321,14 +326,16 @@ module sfj_sort_merge_proof_chk #(
 
     a_proof_list :
     assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-        ready_line[LAG-1] |-> (list == list_line[LAG-1]));
+        ready_line[LAG-1] |-> (list == list_line[LAG-1]))
+    else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
     for (genvar p = 0; p < LIST; p++) begin : g_order
       wire [JET_W-1:0] jet = list[p*JET_W+:JET_W];
 
       a_proof_empty_zero :
       assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-          ready_line[LAG-1] |-> jet[0] || (jet == '0));
+          ready_line[LAG-1] |-> jet[0] || (jet == '0))
+      else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
       if (p > 0) begin : g_next
         a_proof_sorted :
@@ -336,7 +343,8 @@ module sfj_sort_merge_proof_chk #(
             list[(p-1)*JET_W+:JET_W]
         ) >= key_of(
             jet
-        )));
+        )))
+        else sfj_chk_pkg::assertion_failed($sformatf("%m"));
       end
     end
   end

@@ -30,26 +30,32 @@ module sfj_top_chk (
   // 42 clocks after the swapping marker and later than any other unit. The
   // shadow tables are safe from APB writes only while the window refuses them.
   a_mht_load_while_busy :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) mht_table_load |-> swap_busy);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) mht_table_load |-> swap_busy)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Send the two frames in the same clocks
   // A random start state may differ between the two transmitters until the
   // first reset, so the checks wait for it like every other one. The
   // testbench monitor checks both outputs in the reset clocks.
   a_clu_valid_with_jet :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_clu_valid == m_out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_clu_valid == m_out_valid)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_clu_first_with_jet :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_clu_first == m_out_first);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_clu_first == m_out_first)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_clu_beat_with_jet :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_clu_valid |-> clu_beat == out_beat);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_clu_valid |-> clu_beat == out_beat)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Give both frames the same crossing number and lane flags
   a_clu_crossing :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-    m_out_first |-> m_clu_data[0+:XW] == m_out_data[0+:XW]);
+    m_out_first |-> m_clu_data[0+:XW] == m_out_data[0+:XW])
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_clu_lane_flags :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-    m_out_first |-> m_clu_data[LANE_W+:3*LANE_W] == m_out_data[LANE_W+:3*LANE_W]);
+    m_out_first |-> m_clu_data[LANE_W+:3*LANE_W] == m_out_data[LANE_W+:3*LANE_W])
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
 endmodule
 

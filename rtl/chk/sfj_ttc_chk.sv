@@ -100,71 +100,93 @@ module sfj_ttc_chk (
 
   // Token fields
   a_tok_idle_zero :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) !valid |-> m_tok == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) !valid |-> m_tok == '0)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_tok_slot_range :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) valid |-> slot <= SLOT_LAST);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) valid |-> slot <= SLOT_LAST)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_tok_first :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) valid |-> first == (slot == 4'd0));
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) valid |-> first == (slot == 4'd0))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_tok_gvalid :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) valid |-> gvalid == (slot <= GROUP_LAST));
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) valid |-> gvalid == (slot <= GROUP_LAST))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_tok_group :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) valid |-> group == (gvalid ? slot : 4'd0));
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) valid |-> group == (gvalid ? slot : 4'd0))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Token sequence
   a_tok_next_slot :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
       after_reset && tok_q[`SFJ_TOK_VALID] && tok_q[`SFJ_TOK_SLOT] != SLOT_LAST |->
-      valid && slot == tok_q[`SFJ_TOK_SLOT] + 4'd1 && tok_kept == tok_kept_q);
+      valid && slot == tok_q[`SFJ_TOK_SLOT] + 4'd1 && tok_kept == tok_kept_q)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_tok_after_last :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
       after_reset && tok_q[`SFJ_TOK_VALID] && tok_q[`SFJ_TOK_SLOT] == SLOT_LAST |->
-      !valid || first);
+      !valid || first)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_tok_continuity :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      after_reset && valid && !first |-> tok_q[`SFJ_TOK_VALID]);
+      after_reset && valid && !first |-> tok_q[`SFJ_TOK_VALID])
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_tok_while_locked :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) valid |-> m_locked || m_resyncing);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) valid |-> m_locked || m_resyncing)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Swap busy window
   a_busy_window :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      m_swap_busy == (since_swap >= 7'd1 && since_swap <= BUSY));
+      m_swap_busy == (since_swap >= 7'd1 && since_swap <= BUSY))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_swap_at_marker :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      after_reset && swap_now |-> marker_q && enable_q && m_swap_pending);
+      after_reset && swap_now |-> marker_q && enable_q && m_swap_pending)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_pending_falls_at_swap :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      after_reset && pending_q && !m_swap_pending |-> swap_q);
+      after_reset && pending_q && !m_swap_pending |-> swap_q)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_pending_after_swap :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      after_reset && swap_q |-> m_swap_pending == request_q);
+      after_reset && swap_q |-> m_swap_pending == request_q)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Lock
   a_lock_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) !(m_locked && m_resyncing));
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) !(m_locked && m_resyncing))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_lock_after_marker :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      after_reset && m_locked && !locked_q |-> marker_qq);
+      after_reset && m_locked && !locked_q |-> marker_qq)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_unlock_by_resync :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      after_reset && !m_locked && locked_q |-> resync_q);
+      after_reset && !m_locked && locked_q |-> resync_q)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_status_zero_unlocked :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) !m_locked |-> m_phase == '0 && m_xnum == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) !m_locked |-> m_phase == '0 && m_xnum == '0)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_status_phase_steps :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
       after_reset && m_locked && locked_q |->
-      m_phase == (phase_q == SLOT_LAST ? 4'd0 : phase_q + 4'd1));
+      m_phase == (phase_q == SLOT_LAST ? 4'd0 : phase_q + 4'd1))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_status_leads_rx :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      after_reset && m_locked && locked_q |-> phase_q == m_rx_phase);
+      after_reset && m_locked && locked_q |-> phase_q == m_rx_phase)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_phase_range :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      m_phase <= SLOT_LAST && m_rx_phase <= SLOT_LAST);
+      m_phase <= SLOT_LAST && m_rx_phase <= SLOT_LAST)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_flush_at_lock :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      m_rx_flush |-> m_rx_search && m_rx_phase == '0 && m_rx_xnum == '0 && !m_locked);
+      m_rx_flush |-> m_rx_search && m_rx_phase == '0 && m_rx_xnum == '0 && !m_locked)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_marker_error_locked :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) after_reset && m_marker_error |-> locked_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) after_reset && m_marker_error |-> locked_q)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
 endmodule
 

@@ -172,26 +172,33 @@ module sfj_ttc_proof_chk (
 
   // Compare the unit with the model
   a_proof_swap_busy :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_swap_busy == busy);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_swap_busy == busy)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_proof_swap_pending :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_swap_pending == pending);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_swap_pending == pending)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_proof_locked :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_locked == locked);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_locked == locked)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_proof_resyncing :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_resyncing == resyncing);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_resyncing == resyncing)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_proof_phase :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_phase == (locked ? phase : 4'd0));
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_phase == (locked ? phase : 4'd0))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_proof_xnum :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_xnum == (locked ? xnum : '0));
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_xnum == (locked ? xnum : '0))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_proof_token :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      (m_tok & spy_mask) == token_line[TOKEN_DELAY-1]);
+      (m_tok & spy_mask) == token_line[TOKEN_DELAY-1])
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Helper invariants of the proof
   // The proof asserts these to close its induction in one clock. They tie
@@ -230,39 +237,48 @@ module sfj_ttc_proof_chk (
   // Model state
   a_proof_model_range :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      (mode != 2'd3) && (age != 2'd3) && (phase <= 4'd11) && (xnum <= orbit_last));
+      (mode != 2'd3) && (age != 2'd3) && (phase <= 4'd11) && (xnum <= orbit_last))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_proof_model_age :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      (mode != ARMED) |-> (age != 2'd0));
+      (mode != ARMED) |-> (age != 2'd0))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_proof_model_lock :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      lock_clock |-> (phase == 4'd1) && (xnum == '0) && issued_held);
+      lock_clock |-> (phase == 4'd1) && (xnum == '0) && issued_held)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_proof_model_drain :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
       (mode == DRAIN) |-> (drain_crossings <= IGNORE_CROSSINGS) &&
-      ((drain_crossings != IGNORE_CROSSINGS) || (phase <= IGNORE_PHASE)));
+      ((drain_crossings != IGNORE_CROSSINGS) || (phase <= IGNORE_PHASE)))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_proof_model_issue_over :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      issue_over |-> !issued_held && !swap_held);
+      issue_over |-> !issued_held && !swap_held)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_proof_model_swap_issued :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) swap_held |-> issued_held);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) swap_held |-> issued_held)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_proof_model_fired :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      (since_swap != 6'd0) && (fired_last == (since_swap == 6'd1)));
+      (since_swap != 6'd0) && (fired_last == (since_swap == 6'd1)))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_proof_model_fired_phase :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      (phase == 4'd1) |-> (swap_held == fired_last));
+      (phase == 4'd1) |-> (swap_held == fired_last))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Token line
   a_proof_line_entry :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) token_line[0] == token_last);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) token_line[0] == token_last)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   for (genvar i = 0; i < TOKEN_DELAY; i++) begin : g_line
     wire valid = token_line[i][`SFJ_TOK_VALID];
@@ -274,14 +290,17 @@ module sfj_ttc_proof_chk (
 
     a_proof_line_form :
     assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-        token_line[i] == token_formed);
+        token_line[i] == token_formed)
+    else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
     a_proof_line_slot :
     assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-        valid |-> (slot == slot_expected));
+        valid |-> (slot == slot_expected))
+    else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
     a_proof_line_empty :
-    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) line_empty |-> !valid);
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) line_empty |-> !valid)
+    else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
     // Link each entry to the one a clock younger
     if (i > 0) begin : g_follow
@@ -293,57 +312,70 @@ module sfj_ttc_proof_chk (
 
       a_proof_line_before :
       assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-          continued |-> (token_line[i] == token_earlier));
+          continued |-> (token_line[i] == token_earlier))
+      else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
       a_proof_line_last :
       assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-          !continued |-> !valid || (slot == 4'd11));
+          !continued |-> !valid || (slot == 4'd11))
+      else sfj_chk_pkg::assertion_failed($sformatf("%m"));
     end
   end
 
   // Unit registers
   a_proof_unit_locked :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      locked == (state_reg == ST_LOCKED));
+      locked == (state_reg == ST_LOCKED))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_proof_unit_lock :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) lock_clock |-> m_rx_flush);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) lock_clock |-> m_rx_flush)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_proof_unit_armed :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      (mode == ARMED) |-> ((state_reg == ST_ARMED) && !m_rx_flush) || drain_done);
+      (mode == ARMED) |-> ((state_reg == ST_ARMED) && !m_rx_flush) || drain_done)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_proof_unit_drain :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      (mode == DRAIN) |-> (state_reg == ST_DRAIN));
+      (mode == DRAIN) |-> (state_reg == ST_DRAIN))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_proof_unit_rest :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      (state_reg == ST_ARMED) |-> (m_rx_phase == 4'd0) && (m_rx_xnum == '0));
+      (state_reg == ST_ARMED) |-> (m_rx_phase == 4'd0) && (m_rx_xnum == '0))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_proof_unit_counters :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
       (state_reg != ST_ARMED) |->
-      (m_rx_phase == phase_last) && (m_rx_xnum == xnum_last) && (orbit_last_reg == orbit_last));
+      (m_rx_phase == phase_last) && (m_rx_xnum == xnum_last) && (orbit_last_reg == orbit_last))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_proof_unit_drain_count :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      (state_reg == ST_DRAIN) |-> (drain_reg == drain_crossings - 3'(phase == 4'd0)));
+      (state_reg == ST_DRAIN) |-> (drain_reg == drain_crossings - 3'(phase == 4'd0)))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_proof_unit_issue :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      issue_reg == (issued_held && !lock_clock));
+      issue_reg == (issued_held && !lock_clock))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_proof_unit_swap_crossing :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      swap_cross_reg == (swap_held && (phase != 4'd1)));
+      swap_cross_reg == (swap_held && (phase != 4'd1)))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_proof_unit_swap :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) unit_swap == fired_last);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) unit_swap == fired_last)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_proof_unit_busy_count :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      m_swap_busy |-> (busy_count_reg == 6'd49 - busy_age));
+      m_swap_busy |-> (busy_count_reg == 6'd49 - busy_age))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
 endmodule
 

@@ -121,59 +121,73 @@ module sfj_tx_chk (
 
   // Check the ring bounds and order
   a_ring_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) s_flags_valid |-> level_reg < RING || start);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) s_flags_valid |-> level_reg < RING || start)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_ring_not_empty_at_start :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) start |-> level_reg != 0);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) start |-> level_reg != 0)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_ring_crossing_matches :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-    start |-> entry_xnum == s_tok[`SFJ_TOK_XNUM]);
+    start |-> entry_xnum == s_tok[`SFJ_TOK_XNUM])
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Check that frames never overlap
   a_no_overlap :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) start |-> !more);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) start |-> !more)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Check that the sums and the list belong to the frame
   a_sums_crossing :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-    more && beat_next == BEAT_SUMS |-> cal_xnum_reg == frame_xnum);
+    more && beat_next == BEAT_SUMS |-> cal_xnum_reg == frame_xnum)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_mht_crossing :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-    more && (beat_next == BEAT_MHT_X || beat_next == BEAT_MHT_Y) |-> s_mht_xnum == frame_xnum);
+    more && (beat_next == BEAT_MHT_X || beat_next == BEAT_MHT_Y) |-> s_mht_xnum == frame_xnum)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_header_flags :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     m_out_first |-> m_out_data[LANE_W+:3*LANE_W] == flag_lanes(
       $past(entry[0+:3*LANES])
-  ));
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_suspect_reach :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-    more && beat_next == BEAT_LIST0 |-> !suspect_wrong);
+    more && beat_next == BEAT_LIST0 |-> !suspect_wrong)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_list_final :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     more && beat_next == BEAT_LIST0 |->
       s_tok[`SFJ_TOK_VALID] && s_tok[`SFJ_TOK_SLOT] == LAST_SLOT &&
-      s_tok[`SFJ_TOK_XNUM] == frame_xnum);
+      s_tok[`SFJ_TOK_XNUM] == frame_xnum)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Check the output beats
   a_idle_zero :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-    !m_out_valid |-> m_out_data == {`SFJ_OUT_W{1'b0}} && !m_out_first);
+    !m_out_valid |-> m_out_data == {`SFJ_OUT_W{1'b0}} && !m_out_first)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_first_on_beat_zero :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-    m_out_first == (m_out_valid && m_out_beat == 4'd0));
+    m_out_first == (m_out_valid && m_out_beat == 4'd0))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_beat_step :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     m_out_valid && m_out_beat != LAST_BEAT |=>
       m_out_valid && m_out_beat == $past(
       m_out_beat
-  ) + 1'b1);
+  ) + 1'b1)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_frame_unused_zero :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     m_out_valid && m_out_beat > BEAT_MHT_Y && m_out_beat < LAST_BEAT |->
-      m_out_data == {`SFJ_OUT_W{1'b0}});
+      m_out_data == {`SFJ_OUT_W{1'b0}})
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_mht_unused_zero :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
     m_out_valid && (m_out_beat == BEAT_MHT_X || m_out_beat == BEAT_MHT_Y) |->
-      (m_out_data & ~(m_out_beat == BEAT_MHT_X ? MHT_X_USED : MHT_Y_USED)) == {`SFJ_OUT_W{1'b0}});
+      (m_out_data & ~(m_out_beat == BEAT_MHT_X ? MHT_X_USED : MHT_Y_USED)) == {`SFJ_OUT_W{1'b0}})
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
 endmodule
 

@@ -80,36 +80,45 @@ module sfj_win_chk (
 
   // Token passes unchanged
   token_registered :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) settled_reg[STAGES-1] |-> token_same);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) settled_reg[STAGES-1] |-> token_same)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Slots follow each other
   slot_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) slot_bounded);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) slot_bounded)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   slot_first :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) first_at_zero);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) first_at_zero)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   slot_next :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      settled_reg[0] && valid_reg && slot_reg != LAST_SLOT |-> slot_step);
+      settled_reg[0] && valid_reg && slot_reg != LAST_SLOT |-> slot_step)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   slot_after_last :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      settled_reg[0] && valid_reg && slot_reg == LAST_SLOT |-> slot_restart);
+      settled_reg[0] && valid_reg && slot_reg == LAST_SLOT |-> slot_restart)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Window group j rides slot j+2
   group_field :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) group_behind_slot);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) group_behind_slot)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Window groups follow -1 to 9 within a crossing
   group_next :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-      settled_reg[0] && group_valid_reg && slot_reg != LAST_SLOT |-> group_step);
+      settled_reg[0] && group_valid_reg && slot_reg != LAST_SLOT |-> group_step)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Window sums stay in the exact range
   sum_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) group_valid |-> sums_bounded);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) group_valid |-> sums_bounded)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // A saturated tower holds 1023 by itself
   saturated_sum :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) group_valid |-> saturated_bounded);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) group_valid |-> saturated_bounded)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
 endmodule
 

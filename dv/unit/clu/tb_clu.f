@@ -1,3 +1,4 @@
+rtl/chk/sfj_chk_pkg.sv
 -f rtl/sfj_clu_win.f
 -f rtl/sfj_clu_max.f
 -f rtl/chk/sfj_clu_win_chk.f

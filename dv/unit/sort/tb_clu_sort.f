@@ -1,3 +1,4 @@
+rtl/chk/sfj_chk_pkg.sv
 -f rtl/sfj_clu_sort.f
 -f rtl/chk/sfj_sort_chk.f
 rtl/chk/sfj_sort_proof_chk.sv

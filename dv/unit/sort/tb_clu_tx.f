@@ -1,3 +1,4 @@
+rtl/chk/sfj_chk_pkg.sv
 -f rtl/sfj_clu_tx.f
 -f rtl/sfj_tx.f
 -f rtl/chk/sfj_clu_tx_chk.f

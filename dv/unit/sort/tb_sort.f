@@ -1,3 +1,4 @@
+rtl/chk/sfj_chk_pkg.sv
 -f rtl/sfj_sort_compact.f
 -f rtl/sfj_sort_merge.f
 -f rtl/chk/sfj_sort_chk.f
