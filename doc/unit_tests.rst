@@ -16,11 +16,12 @@ Every testbench draws its stimulus from a generator of its own, seeded by
 stimulus. It prints its progress every 100 crossings (1,200 clocks for the
 receivers, 500 crossings for the cluster frame), prints counts of the
 stimulus and of each kind of error at the end, and ends with
-``TEST PASSED <name>`` only when no check failed and every minimum of the
-table below was reached. Otherwise it ends with ``$error``. The first few
-differences of each kind are printed as ``ERROR:`` lines. A cycle watchdog
-ends a run that passes ``+max_clocks`` (a default above the run length)
-with ``$error``.
+``TEST PASSED <name>`` only when no check failed, no assertion of the bound
+checkers failed and every minimum of the table below was reached. Otherwise
+it ends with ``$error`` on a ``TEST FAILED`` line that gives both counts and
+the minimums. The first few differences of each kind are printed as
+``ERROR:`` lines. A cycle watchdog ends a run that passes ``+max_clocks`` (a
+default above the run length) with ``$error``.
 
 .. list-table::
    :header-rows: 1

@@ -134,10 +134,21 @@ on its own from ``rst_n``, so it fails on a listed whole frame that a reset
 cuts, on a cut frame that goes on past clock r, and on one that stops
 before it.
 
-The run ends with ``TEST PASSED <name>`` only when no check failed, every
-expected record was consumed and at least one record matched. Otherwise it
-ends with ``$error``. Single differences are printed as ``ERROR:`` lines (the
-first 40 of them), and the run stops after 100 errors.
+The run ends with ``TEST PASSED <name>`` only when no check failed, no
+assertion of the bound checkers failed, every expected record was consumed
+and at least one record matched. Otherwise it ends with ``$error`` on a
+``TEST FAILED`` line that gives the number of errors and of failed
+assertions, so the simulator exits with a nonzero status. Single differences
+are printed as ``ERROR:`` lines (the first 40 of them), and the run stops
+after 100 errors, failed assertions included.
+
+Every checker under ``rtl/chk`` reports a failed assertion through
+``rtl/chk/sfj_chk_pkg.sv``, which prints an ``ERROR:`` line with the
+assertion's name and counts it for the testbench. The action blocks do not
+call ``$error``, because Verilator stops a run at its first ``$error`` and
+the testbench would then print no verdict. A new assertion needs the same
+action block, and every testbench's file list must read the package before
+the checkers.
 
 The watchdog ends the run when listed frames went missing and no frame
 matched for 240 clocks, when the same holds for register responses, or when
@@ -162,10 +173,10 @@ Running the tests
 the four-state simulator, with assertions on. For each test it generates
 the event file with ``dv/model/gen_scenario.py`` and the expected file with
 ``dv/model/sfj_model.py`` in ``build/test/<name>``, and runs each simulator
-in ``build/test/<name>/<simulator>``. A run fails on any error line in its
-log, so a failed assertion of the design's bound checkers fails it even
-when the testbench closes with ``TEST PASSED``. Tests listed in
-``dv/tests/known_issues.txt`` are reported but do not fail the target.
+in ``build/test/<name>/<simulator>``. A run passes only when the simulator
+exits with status 0 and its log holds the ``TEST PASSED`` line and no error
+line. Tests listed in ``dv/tests/known_issues.txt`` are reported but do not
+fail the target.
 
 To run one test by hand in Verilator, generate its files, build the
 testbench once and start it:
@@ -1311,7 +1322,9 @@ Checks
 
 Each monitor compares every frame and register response of its instance
 with the model, as in ``tb_top``, and writes the received frames. The run
-ends with ``TEST PASSED <name>`` only when both instances pass.
+ends with ``TEST PASSED <name>`` only when both instances pass and no
+assertion of their checkers failed. Otherwise the ``TEST FAILED`` line gives
+both counts, as in ``tb_top``.
 
 ``dv/model/check_chip.py`` then reads ``global.npz`` and both received-frame
 files and checks, without the model:
@@ -2405,12 +2418,8 @@ The watchdog also ends with ``$error``. A failed assertion counts towards
 ``+max_errors`` (1000 by default), after which the run stops early.
 
 The merger's checkers report a failed assertion through
-``rtl/chk/sfj_chk_pkg.sv``, which prints an ``ERROR:`` line with the
-assertion's name and counts it for the testbench. Their action blocks do not
-call ``$error``, because Verilator stops a run at its first ``$error`` and
-the testbench would then print no verdict. A new assertion in these
-checkers needs the same action block, or Verilator stops at its first
-failure again.
+``rtl/chk/sfj_chk_pkg.sv`` as the instance's checkers do (see the checks of
+``tb_top``).
 
 Merger event and expected files
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2660,11 +2669,12 @@ with every merged frame 16 clocks after the latest instance's beat 0.
 
 The bench drives each instance with the lane, TTC and APB models of
 ``tb_top`` (``dv/tb/chip4_instance.sv``), compares each instance's frames
-with ``tb_out_monitor``, and compares the merged output and the merger's
-APB responses with ``tb_merge_monitor``. Its verdict counts the failed
-assertions of the merger's checkers as ``tb_merge`` does. Each instance
-file ends with a ``RESYNC`` in its last slot and no later marker, so that
-the last merged frame is whole when the run ends.
+with ``tb_out_monitor``, and compares the merged output and the merger's APB
+responses with ``tb_merge_monitor``. Its verdict counts the failed
+assertions of the checkers of the four instances and the merger as
+``tb_merge`` does. Each instance file ends with a ``RESYNC`` in its last
+slot and no later marker, so that the last merged frame is whole when the
+run ends.
 
 ======================= ===== =============================================================
 Test                    Seed  Stimulus

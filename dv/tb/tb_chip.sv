@@ -232,6 +232,7 @@ module tb_chip;
   int unsigned max_errors;
   int unsigned errors = 0;
   int unsigned total_errors;
+  int unsigned failures;
 
   // Common pin state and its cover points
   bit swap_previous = 0;
@@ -364,13 +365,13 @@ module tb_chip;
         break;
       prepare_clock(clock + 1);
       if ((clock - u_stimulus_a.base) % (BEATS * PROGRESS_SLOTS) == 0 && clock > u_stimulus_a.base)
-        $display("tb: clock %0d: A matched %0d frames, B matched %0d frames, %0d errors", clock,
-                 u_monitor_a.frames_matched, u_monitor_b.frames_matched,
-                 u_monitor_a.errors + u_monitor_b.errors + errors);
+        $display("tb: clock %0d: A matched %0d frames, B matched %0d frames, %0d errors, %0d assertion failures",
+                 clock, u_monitor_a.frames_matched, u_monitor_b.frames_matched,
+                 u_monitor_a.errors + u_monitor_b.errors + errors, sfj_chk_pkg::failures);
       if (u_watchdog_a.fired || u_watchdog_b.fired
           || u_monitor_a.errors + u_monitor_b.errors + errors + u_stimulus_a.errors
              + u_stimulus_b.errors + u_stimulus_a.u_apb.errors + u_stimulus_b.u_apb.errors
-             >= max_errors) begin
+             + sfj_chk_pkg::failures >= max_errors) begin
         $display("ERROR: tb: clock %0d: run stopped early", clock);
         errors++;
         break;
@@ -421,10 +422,14 @@ module tb_chip;
       total_errors++;
     end
 
-    if (total_errors == 0)
+    // Take the failed assertions of the checkers of both instances
+    failures = sfj_chk_pkg::failures;
+
+    if (total_errors == 0 && failures == 0)
       $display("TEST PASSED %s", test_name);
     else
-      $error("TEST FAILED %s: %0d errors", test_name, total_errors);
+      $error("TEST FAILED %s: %0d errors, %0d assertion failures", test_name, total_errors,
+             failures);
     $finish;
   end
 

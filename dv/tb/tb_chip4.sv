@@ -258,8 +258,8 @@ module tb_chip4;
     if (total_errors == 0 && failures == 0)
       $display("TEST PASSED %s", test_name);
     else
-      $error("TEST FAILED %s: %0d errors, %0d assertion failures of the merger's checkers",
-             test_name, total_errors, failures);
+      $error("TEST FAILED %s: %0d errors, %0d assertion failures", test_name, total_errors,
+             failures);
     $finish;
   end
 

@@ -523,6 +523,7 @@ module tb_top;
   endtask
 
   int unsigned total_errors;
+  int unsigned failures;
 
   initial begin
     int unsigned clock;
@@ -569,11 +570,12 @@ module tb_top;
         break;
       prepare_clock(clock + 1);
       if ((clock - base) % (BEATS * PROGRESS_SLOTS) == 0 && clock > base)
-        $display("tb: clock %0d, slot %0d: %0d frames, %0d cluster frames and %0d responses matched, %0d errors",
+        $display("tb: clock %0d, slot %0d: %0d frames, %0d cluster frames and %0d responses matched, %0d errors, %0d assertion failures",
                  clock, (clock - base) / BEATS, u_monitor.frames_matched,
                  u_monitor.cluster_frames_matched, u_monitor.responses_matched,
-                 u_monitor.errors + errors);
-      if (u_watchdog.fired || u_monitor.errors + errors + u_apb.errors >= max_errors) begin
+                 u_monitor.errors + errors, sfj_chk_pkg::failures);
+      if (u_watchdog.fired ||
+          u_monitor.errors + errors + u_apb.errors + sfj_chk_pkg::failures >= max_errors) begin
         $display("ERROR: tb: clock %0d: run stopped early", clock);
         errors++;
         break;
@@ -653,10 +655,14 @@ module tb_top;
       total_errors++;
     end
 
-    if (total_errors == 0)
+    // Take the failed assertions of the bound checkers
+    failures = sfj_chk_pkg::failures;
+
+    if (total_errors == 0 && failures == 0)
       $display("TEST PASSED %s", test_name);
     else
-      $error("TEST FAILED %s: %0d errors", test_name, total_errors);
+      $error("TEST FAILED %s: %0d errors, %0d assertion failures", test_name, total_errors,
+             failures);
     $finish;
   end
 

@@ -179,6 +179,7 @@ module tb_clu;
   // Check counters
   int unsigned checks = 0;
   int unsigned errors = 0;
+  int unsigned failures;
   int unsigned crossings = 0;
   int unsigned rois = 0;
   int unsigned eg_count = 0;
@@ -856,11 +857,13 @@ module tb_clu;
     for (int kind = 0; kind < KINDS; kind++)
       if (kind_errors[kind] != 0) $display("tb_clu: %0d %s errors", kind_errors[kind],
                                            kind_name[kind]);
-    if (errors == 0 && crossings >= MIN_CROSSINGS && checks >= MIN_CHECKS && full_groups > 0) begin
+    failures = sfj_chk_pkg::failures;
+    if (errors == 0 && failures == 0 && crossings >= MIN_CROSSINGS && checks >= MIN_CHECKS &&
+        full_groups > 0) begin
       $display("TEST PASSED %s", test_name);
     end else begin
-      $error("tb_clu: %0d errors, %0d crossings, %0d checks, %0d full groups", errors, crossings,
-             checks, full_groups);
+      $error("TEST FAILED %s: %0d errors, %0d assertion failures, %0d crossings, %0d checks, %0d full groups",
+             test_name, errors, failures, crossings, checks, full_groups);
     end
     $finish;
   end

@@ -90,6 +90,7 @@ module tb_lmax;
   // Check counters
   int unsigned checks = 0;
   int unsigned errors = 0;
+  int unsigned failures;
   int unsigned crossings = 0;
   int unsigned candidates = 0;
   int unsigned full_groups = 0;
@@ -659,13 +660,14 @@ module tb_lmax;
                  size < SIZES ? $sformatf(" at size %0d", size) : "");
     cuts = cut_count[0] + cut_count[1] + cut_count[2];
     resets = cut_count[1] + cut_count[2];
-    if (errors == 0 && crossings >= MIN_CROSSINGS && checks >= MIN_CHECKS && cuts >= MIN_CUTS &&
-        resets >= MIN_RESETS && unlinked >= MIN_UNLINKED) begin
+    failures = sfj_chk_pkg::failures;
+    if (errors == 0 && failures == 0 && crossings >= MIN_CROSSINGS && checks >= MIN_CHECKS &&
+        cuts >= MIN_CUTS && resets >= MIN_RESETS && unlinked >= MIN_UNLINKED) begin
       $display("TEST PASSED %s", test_name);
     end else begin
-      $error("tb_lmax: %0d errors, %0d crossings, %0d checks, %0d cut, %0d reset, %0d groups left undecided (at least %0d, %0d, %0d, %0d and %0d needed)",
-             errors, crossings, checks, cuts, resets, unlinked, MIN_CROSSINGS, MIN_CHECKS, MIN_CUTS,
-             MIN_RESETS, MIN_UNLINKED);
+      $error("TEST FAILED %s: %0d errors, %0d assertion failures, %0d crossings, %0d checks, %0d cut, %0d reset, %0d groups left undecided (at least %0d, %0d, %0d, %0d and %0d needed)",
+             test_name, errors, failures, crossings, checks, cuts, resets, unlinked, MIN_CROSSINGS,
+             MIN_CHECKS, MIN_CUTS, MIN_RESETS, MIN_UNLINKED);
     end
     $finish;
   end

@@ -136,6 +136,7 @@ module tb_rx;
   string kind_name[CHECK_KINDS] = '{"token", "data", "flags", "spy", "idle"};
   int unsigned checks = 0;
   int unsigned errors = 0;
+  int unsigned failures;
   string test_name;
 
   task automatic fail(input int kind, input string text);
@@ -541,13 +542,15 @@ module tb_rx;
     for (int i = 0; i < CHECK_KINDS; i++)
       if (kind_errors[i] != 0) $display("tb_rx: %0d %s errors", kind_errors[i], kind_name[i]);
     $display("tb_rx: %0d crossings, %0d checks", crossing_count, checks);
-    if (errors == 0 && crossing_count >= MIN_CROSSINGS && checks >= MIN_CHECKS &&
+    failures = sfj_chk_pkg::failures;
+    if (errors == 0 && failures == 0 && crossing_count >= MIN_CROSSINGS && checks >= MIN_CHECKS &&
         stat_one_zeroed >= MIN_ONE_LAYER && stat_one_crc >= MIN_ONE_LAYER) begin
       $display("TEST PASSED %s", test_name);
     end else begin
-      $error({"tb_rx: %0d errors, %0d crossings, %0d checks, %0d and %0d one-layer columns ",
-              "(at least %0d, %0d and %0d needed)"}, errors, crossing_count, checks,
-             stat_one_zeroed, stat_one_crc, MIN_CROSSINGS, MIN_CHECKS, MIN_ONE_LAYER);
+      $error({"TEST FAILED %s: %0d errors, %0d assertion failures, %0d crossings, %0d checks, ",
+              "%0d and %0d one-layer columns (at least %0d, %0d and %0d needed)"}, test_name,
+             errors, failures, crossing_count, checks, stat_one_zeroed, stat_one_crc,
+             MIN_CROSSINGS, MIN_CHECKS, MIN_ONE_LAYER);
     end
     $finish;
   end

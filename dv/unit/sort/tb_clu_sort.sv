@@ -84,6 +84,7 @@ module tb_clu_sort;
   string kind_name[CHECK_KINDS] = '{"token", "compactor slot", "list"};
   int unsigned checks = 0;
   int unsigned errors = 0;
+  int unsigned failures;
   int unsigned crossings = 0;
   int unsigned compact_records = 0;
   int unsigned list_entries = 0;
@@ -431,15 +432,16 @@ module tb_clu_sort;
     $display(
         "tb_clu_sort: %0d list groups of %0d candidates, %0d ties in ET settled by row, %0d by column",
         full_groups, BOUND, row_ties, column_ties);
-    if (errors == 0 && crossings >= MIN_CROSSINGS && checks >= MIN_CHECKS &&
+    failures = sfj_chk_pkg::failures;
+    if (errors == 0 && failures == 0 && crossings >= MIN_CROSSINGS && checks >= MIN_CHECKS &&
         copied_lists >= MIN_CROSSINGS && full_groups >= MIN_FULL_GROUPS && row_ties > 0 &&
         column_ties > 0) begin
       $display("TEST PASSED %s", test_name);
     end else begin
       $error(
-          "tb_clu_sort: %0d errors, %0d crossings, %0d checks, %0d lists at slot %0d, %0d full groups, %0d and %0d ties",
-          errors, crossings, checks, copied_lists, LIST_COPY_SLOT, full_groups, row_ties,
-          column_ties);
+          "TEST FAILED %s: %0d errors, %0d assertion failures, %0d crossings, %0d checks, %0d lists at slot %0d, %0d full groups, %0d and %0d ties",
+          test_name, errors, failures, crossings, checks, copied_lists, LIST_COPY_SLOT,
+          full_groups, row_ties, column_ties);
     end
     $finish;
   end

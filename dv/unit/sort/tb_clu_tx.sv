@@ -169,6 +169,7 @@ module tb_clu_tx;
   int unsigned kind_errors[CHECK_KINDS];
   string kind_name[CHECK_KINDS] = '{"frame clock", "frame beat", "frame crossing"};
   int unsigned errors = 0;
+  int unsigned failures;
   int unsigned beats_checked = 0;
   int unsigned frames_whole = 0;
   int unsigned frames_cut = 0;
@@ -514,11 +515,14 @@ module tb_clu_tx;
     $display(
         "tb_clu_tx: %0d whole frames, %0d cut by %0d resets, %0d beats, %0d listed, %0d suspect",
         frames_whole, frames_cut, resets, beats_checked, listed, suspects);
-    if (errors == 0 && frames_whole >= MIN_FRAMES && frames_cut >= MIN_CUT_FRAMES) begin
+    failures = sfj_chk_pkg::failures;
+    if (errors == 0 && failures == 0 && frames_whole >= MIN_FRAMES &&
+        frames_cut >= MIN_CUT_FRAMES) begin
       $display("TEST PASSED %s", test_name);
     end else begin
-      $error("tb_clu_tx: %0d errors, %0d whole and %0d cut frames (at least %0d and %0d needed)",
-             errors, frames_whole, frames_cut, MIN_FRAMES, MIN_CUT_FRAMES);
+      $error(
+          "TEST FAILED %s: %0d errors, %0d assertion failures, %0d whole and %0d cut frames (at least %0d and %0d needed)",
+          test_name, errors, failures, frames_whole, frames_cut, MIN_FRAMES, MIN_CUT_FRAMES);
     end
     $finish;
   end

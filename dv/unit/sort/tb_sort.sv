@@ -87,6 +87,7 @@ module tb_sort;
                                     "merge list"};
   int unsigned checks = 0;
   int unsigned errors = 0;
+  int unsigned failures;
   int unsigned crossings = 0;
   int unsigned compact_records = 0;
   int unsigned merge_entries = 0;
@@ -447,11 +448,12 @@ module tb_sort;
              crossings, compact_records, merge_entries, checks);
     $display("tb_sort: %0d list neighbours with equal ET, %0d of them from different groups", ties,
              group_ties);
-    if (errors == 0 && crossings >= MIN_CROSSINGS && checks >= MIN_CHECKS) begin
+    failures = sfj_chk_pkg::failures;
+    if (errors == 0 && failures == 0 && crossings >= MIN_CROSSINGS && checks >= MIN_CHECKS) begin
       $display("TEST PASSED %s", test_name);
     end else begin
-      $error("tb_sort: %0d errors, %0d crossings, %0d checks (at least %0d and %0d needed)",
-             errors, crossings, checks, MIN_CROSSINGS, MIN_CHECKS);
+      $error("TEST FAILED %s: %0d errors, %0d assertion failures, %0d crossings, %0d checks (at least %0d and %0d needed)",
+             test_name, errors, failures, crossings, checks, MIN_CROSSINGS, MIN_CHECKS);
     end
     $finish;
   end
