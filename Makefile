@@ -37,9 +37,9 @@ PYTHON ?= python3
 # The check lanes of CI run side by side, and their largest steps together
 # need more memory than the host has, so each large step reserves its
 # expected peak from one ledger first (scripts/memory_budget.py). The budget
-# leaves 15% of the host's memory to the rest of the system.
+# leaves 10% of the host's memory to the rest of the system.
 MEMORY_LEDGER ?= $(abspath $(BUILD))/memory.ledger
-MEMORY_BUDGET ?= $(shell awk '/^MemTotal/ {printf "%.1f", $$2 / 1048576 * 0.85}' /proc/meminfo)
+MEMORY_BUDGET ?= $(shell awk '/^MemTotal/ {printf "%.1f", $$2 / 1048576 * 0.90}' /proc/meminfo)
 export SFJ_MEMORY_LEDGER := $(MEMORY_LEDGER)
 export SFJ_MEMORY_BUDGET := $(MEMORY_BUDGET)
 RESERVE := $(PYTHON) scripts/memory_budget.py
@@ -58,7 +58,7 @@ print-memory-budget:
 
 include tools/tools.mk
 
-.PHONY: help ci lint lint-format test test-long accuracy coverage formal mutants mutants-draw synth pnr clean
+.PHONY: help ci lint lint-format lint-assertions test test-long accuracy coverage formal mutants mutants-draw synth pnr clean
 
 help:
 	@echo "targets: lint test test-long elab mutants coverage formal synth gatesim pnr accuracy mutants-draw clean"
@@ -70,7 +70,7 @@ ci: lint test elab mutants coverage formal
 # Lint
 # Each shipped build is read by Verilator and by slang. A unit's top is the
 # module named like its file list, where there is one.
-lint: $(addprefix lint-,$(LINT_BUILDS)) lint-format
+lint: $(addprefix lint-,$(LINT_BUILDS)) lint-format lint-assertions
 	@test -n "$(LINT_BUILDS)" || { echo "lint: no file list in rtl/"; exit 1; }
 	@echo "lint: $(words $(LINT_BUILDS)) builds clean: $(LINT_BUILDS)"
 
@@ -95,6 +95,15 @@ lint-format:
 	done; \
 	test $$status -eq 0 && echo "lint: $(words $(FORMAT_FILES)) RTL and checker files formatted"; \
 	exit $$status
+
+# Checker assertions
+# Every assertion of a bound checker must count its failure for the
+# testbench verdict through sfj_chk_pkg, so that a failed assertion fails
+# the test whatever the simulator does with it.
+CHECKER_FILES := $(sort $(wildcard rtl/chk/*.sv))
+
+lint-assertions:
+	@$(PYTHON) scripts/check_assertions.py $(filter-out rtl/chk/sfj_chk_pkg.sv,$(CHECKER_FILES))
 
 lint-%: rtl/%.f $(VERILATOR_WAIVERS) $(SLANG_WAIVERS)
 	@mkdir -p $(BUILD)/lint

@@ -193,7 +193,7 @@ test when you ask for both.
 The largest steps of the lanes together need more memory than an 8-core
 host with 23 GB has, and the kernel once ended the Verilator lint of
 `sfj_top` in a CI run. Every make target therefore shares one memory
-budget, 85% of the host's memory (`MEMORY_BUDGET`), kept in the ledger
+budget, 90% of the host's memory (`MEMORY_BUDGET`), kept in the ledger
 `build/memory.ledger` by `scripts/memory_budget.py`. A Verilator build,
 a lint, an elaboration, a model run, a simulation or a proof first
 reserves its measured peak from the budget, and waits while the steps
