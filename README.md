@@ -205,7 +205,10 @@ figures in the Makefile, `scripts/run_tests.py` and
   and every unit's file list, with the waivers and their reasons in
   `rtl/lint/` or beside the lines they waive. Verilator runs on jemalloc
   where Debian's `libjemalloc2` is installed, which `.ci/run` installs,
-  because it needs about half the processor time there.
+  because it needs about half the processor time there. It also checks
+  that every RTL and checker file is as Verible's formatter writes it, and
+  that every assertion of a bound checker reports its failure through
+  `sfj_chk_pkg`, which counts it in the testbench's verdict.
 - `make test` runs the top-level, two-instance, merger, four-instance and
   unit tests of `dv/tests/tests.txt` in Verilator and in the four-state
   simulator, on fixed seeds with assertions on. Each instance test
