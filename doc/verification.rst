@@ -1862,6 +1862,9 @@ them with the simulator variables of ``tools/tools.mk`` set:
 
    python3 dv/formal/run_twin_bugs.py --out build/twin_bugs
 
+On revision 4 all ten were run in the four-state simulator, and each was
+caught by the assertion of its row.
+
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
 
