@@ -2051,12 +2051,9 @@ File                    Contents
 Results
 ~~~~~~~
 
-The figures below were printed by ``make coverage`` from the data of the 75
+The figures below were printed by ``make coverage`` from the data of the 77
 ``tb_top`` runs of the ``.ci/run`` recorded in the README, all of which
-passed. In that run the target reported 508 of 509 lines, because the
-exclusion of the cluster frame's CRC table function started two lines late.
-With the exclusion on the function's lines, ``make coverage`` on the data
-of the same runs gives the table below.
+passed.
 
 ========== ================ ================
 Unit       Lines            Branches
@@ -2225,10 +2222,12 @@ permitted waivers. It takes about 4 minutes of CPU time. You run it with:
 Results
 ~~~~~~~
 
-``make mutants`` in the CI run recorded in the README killed all 31
-mutants that it runs, in the four-state simulator, ``m039`` and ``m040`` of
-``sfj_mht`` among them. ``m027`` was not run
-(waived). Six rows left the table because the RTL no longer holds their
+``make mutants`` in the CI run recorded in the README killed all 59
+mutants that it runs, in the four-state simulator. ``m027`` and ``m043``
+were not run (waived), and ``m048``, ``m068`` and ``m076`` were not run
+because they are proved equivalent. The paragraphs below give the history
+of the table. In the CI run of release 1.0, 31 mutants were killed, and
+six rows then left the table because the RTL no longer holds their
 line: ``m022`` and ``m024`` (the calibration bin and the merge restart were
 rewritten), ``m016`` and ``m018`` (the pileup prefix restart became a
 register), ``m025`` (the compactor slot select was rewritten) and ``m034``

@@ -265,23 +265,24 @@ figures in the Makefile, `scripts/run_tests.py` and
   same config and SDC, with `make pnr PNR_UNITS=sfj_merge`.
 
 In a fresh clone on 8 cores, with an empty `HOME`, `.ci/run` passed all
-six targets in 1,037 s on the machine that measured this revision, each
-lane beside the others: `make lint` in 412 s (25 builds and the format of
-88 files), `make test` in 1,035 s (204 runs of 110 tests), `make elab` in
-9 s, `make mutants` in 285 s (59 mutants killed, m027 and m043 waived and
-m048, m068 and m076 proved equivalent, each with its reason in the table),
-`make coverage` in 2 s after the test runs and `make formal` in 558 s (32
-proofs and 19 deliberate test bugs). In `make test` the Verilator build of
-`tb_top` with coverage counters took 600 s, and the longest run,
-`spy_trigger_err` in the four-state simulator, took 130 s of its limit of
-900 s. The targets took 239 s (lint), 5,022 s (test), 7 s (elab), 690 s
-(mutants), 2 s (coverage) and 1,540 s (formal) of processor time. In that
-run `make coverage` reported 508 of 509 lines, because its exclusion of
-the cluster frame's CRC table function started two lines late. With the
-exclusion on the function's lines it reports 508 of 508 on the data of the
-same runs, which is the figure above. The test runner stops a Verilator
+six targets in 1,125 s on the machine that measured this revision, each
+lane beside the others and beside other work on that machine: `make lint`
+in 482 s (25 builds, the format of 89 files and the actions of 384 checker
+assertions), `make test` in 1,122 s (209 runs of 113 tests and 78 split
+compares, of which 59 compared and 19 had nothing to compare), `make elab`
+in 10 s, `make mutants` in 475 s (59 mutants killed, m027 and m043 waived
+and m048, m068 and m076 proved equivalent, each with its reason in the
+table), `make coverage` in 3 s after the test runs and `make formal` in
+571 s (32 proofs and 19 deliberate test bugs). In `make test` the Verilator
+build of `tb_top` with coverage counters took 592 s, and the longest run,
+`full_occupancy` in the four-state simulator, took 151 s of its limit of
+900 s. The targets took 250 s (lint), 5,919 s (test), 8 s (elab), 719 s
+(mutants), 2 s (coverage) and 1,567 s (formal) of processor time. Five
+model runs waited 74 to 76 s for memory. The test runner stops a Verilator
 build after an hour and a run at the limit of its line in the test list.
-Revision 3 passed the same way in 740 s and release 1.0 in 1,130 s.
+The run before the memory budget failed when the kernel ended the Verilator
+lint of `sfj_top` for lack of memory. Revision 3 passed the same way in
+740 s and release 1.0 in 1,130 s.
 
 `.ci/run` prints the processor time of each target beside its wall time,
 and the cores, memory and load of the machine.
