@@ -68,9 +68,36 @@
 `define SFM_BEAT_MHT_Y 9
 `define SFM_BEAT_CRC 11
 
+// Instance cluster word
+`define SFM_IN_CLU_ET 12:0
+`define SFM_IN_CLU_ETA 18:13
+`define SFM_IN_CLU_PHI 23:19
+`define SFM_IN_CLU_ISO 24
+`define SFM_IN_CLU_SAT 25
+`define SFM_IN_CLU_SUSPECT 26
+`define SFM_IN_CLU_VALID 27
+`define SFM_IN_CLU_COUNT_W 8
+
+// Merged cluster word
+`define SFM_CLU_ET 12:0
+`define SFM_CLU_ETA 18:13
+`define SFM_CLU_PHI 24:19
+`define SFM_CLU_ISO 25
+`define SFM_CLU_SAT 26
+`define SFM_CLU_SUSPECT 27
+`define SFM_CLU_VALID 28
+`define SFM_CLU_ET_W 13
+
+// Cluster lists, counts and frame beats
+`define SFM_CLU_LISTS 2
+`define SFM_CLU_COUNTS 4
+`define SFM_CLU_COUNT_W 40
+`define SFM_CLU_BEAT_LIST0 2
+`define SFM_CLU_BEAT_HAD 6
+
 // Registers
 `define SFM_APB_ADDR_W 16
-`define SFM_ID 32'h53464D01
+`define SFM_ID 32'h53464D02
 `define SFM_CNT_W 16
 `define SFM_OFFSET_W 4
 

@@ -19,6 +19,9 @@ module sfj_merge_csr (
     input  wire [             `SFM_XNUM_W-1:0] s_status_xnum,
     input  wire [              `SFM_PORTS-1:0] s_status_offset_valid,
     input  wire [`SFM_PORTS*`SFM_OFFSET_W-1:0] s_status_offset,
+    input  wire [              `SFM_PORTS-1:0] s_status_clu_present,
+    input  wire [              `SFM_PORTS-1:0] s_status_clu_excluded,
+    input  wire [              `SFM_PORTS-1:0] s_status_clu_bad,
     output wire                                s_apb_pready,
     output wire [                        31:0] s_apb_prdata,
     output wire                                s_apb_pslverr,
@@ -35,24 +38,28 @@ module sfj_merge_csr (
   localparam integer XNUM_W = `SFM_XNUM_W;
   localparam integer CNT_W = `SFM_CNT_W;
   localparam integer STATUS_W = 4 * PORTS + XNUM_W;
+  localparam integer CLU_STATUS_W = 3 * PORTS;
   localparam [CNT_W-1:0] COUNT_MAX = {CNT_W{1'b1}};
   localparam [CNT_W-1:0] COUNT_ONE = {{(CNT_W - 1) {1'b0}}, 1'b1};
 
   // Word groups of 16 bytes, with the port in the word address bits 1:0
-  localparam integer GROUP_W = 3;
-  localparam [GROUP_W-1:0] GROUP_CONTROL = 3'd0;
-  localparam [GROUP_W-1:0] GROUP_DELAY = 3'd1;
-  localparam [GROUP_W-1:0] GROUP_OFFSET = 3'd2;
-  localparam [GROUP_W-1:0] GROUP_ABSENT = 3'd4;
-  localparam [GROUP_W-1:0] GROUP_EXCLUDED = 3'd5;
-  localparam [GROUP_W-1:0] GROUP_BAD = 3'd6;
+  localparam integer GROUP_W = 4;
+  localparam [GROUP_W-1:0] GROUP_CONTROL = 4'd0;
+  localparam [GROUP_W-1:0] GROUP_DELAY = 4'd1;
+  localparam [GROUP_W-1:0] GROUP_OFFSET = 4'd2;
+  localparam [GROUP_W-1:0] GROUP_ABSENT = 4'd4;
+  localparam [GROUP_W-1:0] GROUP_EXCLUDED = 4'd5;
+  localparam [GROUP_W-1:0] GROUP_BAD = 4'd6;
+  localparam [GROUP_W-1:0] GROUP_CLU_ABSENT = 4'd7;
+  localparam [GROUP_W-1:0] GROUP_CLU_EXCLUDED = 4'd8;
+  localparam [GROUP_W-1:0] GROUP_CLU_BAD = 4'd9;
   localparam integer PAGE_W = WORD_ADDR_W - GROUP_W - PORT_IDX_W;
 
   // Words of the control group
   localparam [PORT_IDX_W-1:0] WORD_ID = 2'd0;
   localparam [PORT_IDX_W-1:0] WORD_CTRL = 2'd1;
   localparam [PORT_IDX_W-1:0] WORD_STATUS = 2'd2;
-  localparam [PORT_IDX_W-1:0] WORD_SPARE = 2'd3;
+  localparam [PORT_IDX_W-1:0] WORD_CLU_STATUS = 2'd3;
 
   // CTRL fields
   localparam integer CTRL_CNT_CLEAR = 0;
@@ -62,7 +69,15 @@ module sfj_merge_csr (
   reg access_write_reg;
   reg [DELAY_W-1:0] wdata_reg;
   reg wstrb_reg;
-  reg [31:0] read_word_reg;
+  reg [31:0] control_word_reg;
+  reg [DELAY_W-1:0] delay_word_reg;
+  reg [OFFSET_W-1:0] offset_word_reg;
+  reg [CNT_W-1:0] absent_word_reg;
+  reg [CNT_W-1:0] excluded_word_reg;
+  reg [CNT_W-1:0] bad_word_reg;
+  reg [CNT_W-1:0] clu_absent_word_reg;
+  reg [CNT_W-1:0] clu_excluded_word_reg;
+  reg [CNT_W-1:0] clu_bad_word_reg;
   reg pready_reg;
   reg [31:0] prdata_reg;
   reg pslverr_reg;
@@ -78,6 +93,9 @@ module sfj_merge_csr (
   reg [XNUM_W-1:0] slot_xnum_reg;
   reg [PORTS-1:0] slot_offset_valid_reg;
   reg [PORTS*OFFSET_W-1:0] slot_offset_reg;
+  reg [PORTS-1:0] slot_clu_present_reg;
+  reg [PORTS-1:0] slot_clu_excluded_reg;
+  reg [PORTS-1:0] slot_clu_bad_reg;
 
   reg [DELAYS_W-1:0] delay_reg;
   reg [STATUS_W-1:0] status_reg;
@@ -86,17 +104,28 @@ module sfj_merge_csr (
   reg [PORTS*CNT_W-1:0] absent_count_reg;
   reg [PORTS*CNT_W-1:0] excluded_count_reg;
   reg [PORTS*CNT_W-1:0] bad_count_reg;
+  reg [CLU_STATUS_W-1:0] clu_status_reg;
+  reg [PORTS*CNT_W-1:0] clu_absent_count_reg;
+  reg [PORTS*CNT_W-1:0] clu_excluded_count_reg;
+  reg [PORTS*CNT_W-1:0] clu_bad_count_reg;
 
   reg [DELAY_W-1:0] delay_word;
   reg [OFFSET_W-1:0] offset_word;
   reg [CNT_W-1:0] absent_count_word;
   reg [CNT_W-1:0] excluded_count_word;
   reg [CNT_W-1:0] bad_count_word;
+  reg [CNT_W-1:0] clu_absent_count_word;
+  reg [CNT_W-1:0] clu_excluded_count_word;
+  reg [CNT_W-1:0] clu_bad_count_word;
+  reg [31:0] control_word;
   reg [31:0] read_word;
   reg [PORTS*OFFSET_W-1:0] offset_next;
   reg [PORTS*CNT_W-1:0] absent_count_next;
   reg [PORTS*CNT_W-1:0] excluded_count_next;
   reg [PORTS*CNT_W-1:0] bad_count_next;
+  reg [PORTS*CNT_W-1:0] clu_absent_count_next;
+  reg [PORTS*CNT_W-1:0] clu_excluded_count_next;
+  reg [PORTS*CNT_W-1:0] clu_bad_count_next;
 
   // Gather the inputs that the map ignores
   // Address bits 1:0, PPROT and the write bytes above the DELAY field carry
@@ -128,13 +157,12 @@ module sfj_merge_csr (
     end
   end
 
-  // Select the register word of the setup address
-  // The word is taken in the setup clock, because a slot update or a clear
+  // Select the port word of every register group in the setup clock
+  // The words are taken in the setup clock, because a slot update or a clear
   // in that clock must not reach a read whose setup phase came before it.
-  wire [WORD_ADDR_W-1:0] setup_addr = s_apb_paddr[ADDR_W-1:2];
-  wire setup_page = setup_addr[WORD_ADDR_W-1:GROUP_W+PORT_IDX_W] == {PAGE_W{1'b0}};
-  wire [GROUP_W-1:0] setup_group = setup_addr[GROUP_W+PORT_IDX_W-1:PORT_IDX_W];
-  wire [PORT_IDX_W-1:0] setup_port = setup_addr[PORT_IDX_W-1:0];
+  // Only the port is selected here, behind the input delay of the address,
+  // and the group is selected in the decision clock.
+  wire [PORT_IDX_W-1:0] setup_port = s_apb_paddr[PORT_IDX_W+1:2];
 
   // Pick the port word of each array
   integer port;
@@ -155,30 +183,45 @@ module sfj_merge_csr (
     end
   end
 
+  // Pick the port word of each cluster array
+  integer clu_port;
   always @* begin
-    read_word = 32'd0;
-    if (setup_page) begin
-      case (setup_group)
-        GROUP_CONTROL: begin
-          case (setup_port)
-            WORD_ID:     read_word = `SFM_ID;
-            WORD_STATUS: read_word = {status_ran_reg, {(31 - STATUS_W) {1'b0}}, status_reg};
-            default:     read_word = 32'd0;
-          endcase
-        end
-        GROUP_DELAY:    read_word = {{(32 - DELAY_W) {1'b0}}, delay_word};
-        GROUP_OFFSET:   read_word = {{(32 - OFFSET_W) {1'b0}}, offset_word};
-        GROUP_ABSENT:   read_word = {{(32 - CNT_W) {1'b0}}, absent_count_word};
-        GROUP_EXCLUDED: read_word = {{(32 - CNT_W) {1'b0}}, excluded_count_word};
-        GROUP_BAD:      read_word = {{(32 - CNT_W) {1'b0}}, bad_count_word};
-        default:        read_word = 32'd0;
-      endcase
+    clu_absent_count_word   = {CNT_W{1'b0}};
+    clu_excluded_count_word = {CNT_W{1'b0}};
+    clu_bad_count_word      = {CNT_W{1'b0}};
+    for (clu_port = 0; clu_port < PORTS; clu_port = clu_port + 1) begin
+      if (setup_port == clu_port[PORT_IDX_W-1:0]) begin
+        clu_absent_count_word   = clu_absent_count_reg[CNT_W*clu_port+:CNT_W];
+        clu_excluded_count_word = clu_excluded_count_reg[CNT_W*clu_port+:CNT_W];
+        clu_bad_count_word      = clu_bad_count_reg[CNT_W*clu_port+:CNT_W];
+      end
     end
+  end
+
+  // Pick the word of the control group
+  wire [31:0] status_word = {status_ran_reg, {(31 - STATUS_W) {1'b0}}, status_reg};
+  wire [31:0] clu_status_word = {status_ran_reg, {(31 - CLU_STATUS_W) {1'b0}}, clu_status_reg};
+
+  always @* begin
+    case (setup_port)
+      WORD_ID:         control_word = `SFM_ID;
+      WORD_STATUS:     control_word = status_word;
+      WORD_CLU_STATUS: control_word = clu_status_word;
+      default:         control_word = 32'd0;
+    endcase
   end
 
   always @(posedge clk) begin
     if (setup) begin
-      read_word_reg <= read_word;
+      control_word_reg      <= control_word;
+      delay_word_reg        <= delay_word;
+      offset_word_reg       <= offset_word;
+      absent_word_reg       <= absent_count_word;
+      excluded_word_reg     <= excluded_count_word;
+      bad_word_reg          <= bad_count_word;
+      clu_absent_word_reg   <= clu_absent_count_word;
+      clu_excluded_word_reg <= clu_excluded_count_word;
+      clu_bad_word_reg      <= clu_bad_count_word;
     end
   end
 
@@ -193,10 +236,29 @@ module sfj_merge_csr (
   wire array_group = (access_group == GROUP_OFFSET) |
                      (access_group == GROUP_ABSENT) |
                      (access_group == GROUP_EXCLUDED) |
-                     (access_group == GROUP_BAD);
-  wire hit = (control_group & (access_port != WORD_SPARE)) | delay_group | (access_page & array_group);
+                     (access_group == GROUP_BAD) |
+                     (access_group == GROUP_CLU_ABSENT) |
+                     (access_group == GROUP_CLU_EXCLUDED) |
+                     (access_group == GROUP_CLU_BAD);
+  wire hit = control_group | delay_group | (access_page & array_group);
   wire writable = ctrl_word | delay_group;
   wire error = ~hit | (access_write_reg & ~writable);
+
+  // Select the group word of the copied address
+  always @* begin
+    case (access_group)
+      GROUP_CONTROL:      read_word = control_word_reg;
+      GROUP_DELAY:        read_word = {{(32 - DELAY_W) {1'b0}}, delay_word_reg};
+      GROUP_OFFSET:       read_word = {{(32 - OFFSET_W) {1'b0}}, offset_word_reg};
+      GROUP_ABSENT:       read_word = {{(32 - CNT_W) {1'b0}}, absent_word_reg};
+      GROUP_EXCLUDED:     read_word = {{(32 - CNT_W) {1'b0}}, excluded_word_reg};
+      GROUP_BAD:          read_word = {{(32 - CNT_W) {1'b0}}, bad_word_reg};
+      GROUP_CLU_ABSENT:   read_word = {{(32 - CNT_W) {1'b0}}, clu_absent_word_reg};
+      GROUP_CLU_EXCLUDED: read_word = {{(32 - CNT_W) {1'b0}}, clu_excluded_word_reg};
+      GROUP_CLU_BAD:      read_word = {{(32 - CNT_W) {1'b0}}, clu_bad_word_reg};
+      default:            read_word = 32'd0;
+    endcase
+  end
 
   // Answer in the clock after the decision
   always @(posedge clk) begin
@@ -208,7 +270,7 @@ module sfj_merge_csr (
     end else begin
       pready_reg   <= decision_reg;
       pslverr_reg  <= decision_reg & error;
-      prdata_reg   <= {32{decision_reg & ~access_write_reg & ~error}} & read_word_reg;
+      prdata_reg   <= {32{decision_reg & ~access_write_reg & ~error}} & read_word;
       write_ok_reg <= decision_reg & access_write_reg & ~error;
     end
   end
@@ -258,6 +320,9 @@ module sfj_merge_csr (
       slot_xnum_reg         <= s_status_xnum;
       slot_offset_valid_reg <= s_status_offset_valid;
       slot_offset_reg       <= s_status_offset;
+      slot_clu_present_reg  <= s_status_clu_present;
+      slot_clu_excluded_reg <= s_status_clu_excluded;
+      slot_clu_bad_reg      <= s_status_clu_bad;
     end
   end
 
@@ -294,6 +359,21 @@ module sfj_merge_csr (
       );
       bad_count_next[CNT_W*count_port+:CNT_W] = count_step(
           bad_count_reg[CNT_W*count_port+:CNT_W], update_reg & slot_bad_reg[count_port], clear_reg);
+      clu_absent_count_next[CNT_W*count_port+:CNT_W] = count_step(
+        clu_absent_count_reg[CNT_W*count_port+:CNT_W],
+        update_reg & ~slot_clu_present_reg[count_port],
+        clear_reg
+      );
+      clu_excluded_count_next[CNT_W*count_port+:CNT_W] = count_step(
+        clu_excluded_count_reg[CNT_W*count_port+:CNT_W],
+        update_reg & slot_clu_excluded_reg[count_port],
+        clear_reg
+      );
+      clu_bad_count_next[CNT_W*count_port+:CNT_W] = count_step(
+        clu_bad_count_reg[CNT_W*count_port+:CNT_W],
+        update_reg & slot_clu_bad_reg[count_port],
+        clear_reg
+      );
       if (update_reg && slot_offset_valid_reg[count_port]) begin
         offset_next[OFFSET_W*count_port+:OFFSET_W] = slot_offset_reg[OFFSET_W*count_port+:OFFSET_W];
       end else if (clear_reg) begin
@@ -318,6 +398,18 @@ module sfj_merge_csr (
     end
   end
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clu_absent_count_reg   <= {(PORTS * CNT_W) {1'b0}};
+      clu_excluded_count_reg <= {(PORTS * CNT_W) {1'b0}};
+      clu_bad_count_reg      <= {(PORTS * CNT_W) {1'b0}};
+    end else begin
+      clu_absent_count_reg   <= clu_absent_count_next;
+      clu_excluded_count_reg <= clu_excluded_count_next;
+      clu_bad_count_reg      <= clu_bad_count_next;
+    end
+  end
+
   // Update STATUS for the slot
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -328,6 +420,15 @@ module sfj_merge_csr (
         slot_xnum_reg, slot_halo_reg, slot_bad_reg, slot_excluded_reg, slot_present_reg
       };
       status_ran_reg <= 1'b1;
+    end
+  end
+
+  // Update CLU_STATUS with STATUS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clu_status_reg <= {CLU_STATUS_W{1'b0}};
+    end else if (update_reg) begin
+      clu_status_reg <= {slot_clu_bad_reg, slot_clu_excluded_reg, slot_clu_present_reg};
     end
   end
 
