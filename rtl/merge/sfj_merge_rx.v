@@ -7,11 +7,16 @@ module sfj_merge_rx (
     input  wire [               `SFM_IN_W-1:0] s_in_data,
     input  wire [              `SFM_PORTS-1:0] s_in_valid,
     input  wire [              `SFM_PORTS-1:0] s_in_first,
+    input  wire [               `SFM_IN_W-1:0] s_clu_data,
+    input  wire [              `SFM_PORTS-1:0] s_clu_valid,
+    input  wire [              `SFM_PORTS-1:0] s_clu_first,
     input  wire [           `SFM_DELAYS_W-1:0] s_cfg_delay,
     output wire                                m_beat_valid,
     output wire [         `SFM_BEAT_IDX_W-1:0] m_beat_index,
     output wire [               `SFM_IN_W-1:0] m_beat_data,
     output wire [              `SFM_PORTS-1:0] m_included,
+    output wire [               `SFM_IN_W-1:0] m_clu_beat_data,
+    output wire [              `SFM_PORTS-1:0] m_clu_included,
     output wire                                m_status_valid,
     output wire [              `SFM_PORTS-1:0] m_status_present,
     output wire [              `SFM_PORTS-1:0] m_status_excluded,
@@ -19,7 +24,10 @@ module sfj_merge_rx (
     output wire [              `SFM_PORTS-1:0] m_status_halo,
     output wire [             `SFM_XNUM_W-1:0] m_status_xnum,
     output wire [              `SFM_PORTS-1:0] m_status_offset_valid,
-    output wire [`SFM_PORTS*`SFM_OFFSET_W-1:0] m_status_offset
+    output wire [`SFM_PORTS*`SFM_OFFSET_W-1:0] m_status_offset,
+    output wire [              `SFM_PORTS-1:0] m_status_clu_present,
+    output wire [              `SFM_PORTS-1:0] m_status_clu_excluded,
+    output wire [              `SFM_PORTS-1:0] m_status_clu_bad
 );
 
   localparam integer PORTS = `SFM_PORTS;
@@ -89,9 +97,28 @@ module sfj_merge_rx (
   reg  [      PORTS-1:0] status_offset_valid_reg;
   reg  [  PORTS*OFW-1:0] status_offset_reg;
 
+  // Cluster stream
+  wire [   PORTS*BW-1:0] clu_tap_data;
+  wire [      PORTS-1:0] clu_tap_valid;
+  wire [      PORTS-1:0] clu_tap_first;
+  wire [      PORTS-1:0] clu_present;
+  wire [      PORTS-1:0] clu_number_equal;
+  wire [      PORTS-1:0] clu_candidate;
+  wire [      PORTS-1:0] clu_keep;
+  reg  [   PORTS*BW-1:0] clu_beat_data_reg;
+  reg  [      PORTS-1:0] clu_included_reg;
+  reg  [      PORTS-1:0] clu_present_reg;
+  reg  [      PORTS-1:0] clu_missing_reg;
+  reg  [   PORTS*CW-1:0] clu_crc_reg;
+  wire [   PORTS*CW-1:0] clu_crc_next;
+  wire [      PORTS-1:0] clu_crc_wrong;
+  reg  [      PORTS-1:0] status_clu_present_reg;
+  reg  [      PORTS-1:0] status_clu_excluded_reg;
+  reg  [      PORTS-1:0] status_clu_bad_reg;
+
   genvar p;
 
-  // Delay each port
+  // Delay both streams of each port
   generate
     for (p = 0; p < PORTS; p = p + 1) begin : g_port
       sfj_merge_rx_delay u_delay (
@@ -104,6 +131,18 @@ module sfj_merge_rx (
           .m_data (tap_data[p*BW+:BW]),
           .m_valid(tap_valid[p]),
           .m_first(tap_first[p])
+      );
+
+      sfj_merge_rx_delay u_clu_delay (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .s_data (s_clu_data[p*BW+:BW]),
+          .s_valid(s_clu_valid[p]),
+          .s_first(s_clu_first[p]),
+          .s_delay(s_cfg_delay[p*DLW+:DLW]),
+          .m_data (clu_tap_data[p*BW+:BW]),
+          .m_valid(clu_tap_valid[p]),
+          .m_first(clu_tap_first[p])
       );
     end
   endgenerate
@@ -288,6 +327,81 @@ module sfj_merge_rx (
     end
   end
 
+  // Match each cluster frame with its jet frame
+  // The crossing compare runs beside the vote and meets it only in the
+  // final AND, so the start decision path does not grow. An included jet
+  // frame carries the merged number, so its own number stands in for it.
+  assign clu_present = clu_tap_valid & clu_tap_first;
+
+  generate
+    for (p = 0; p < PORTS; p = p + 1) begin : g_clu_number
+      assign clu_number_equal[p] = clu_tap_data[p*BW+:XW] == tap_data[p*BW+:XW];
+    end
+  endgenerate
+
+  assign clu_candidate = clu_present & clu_number_equal;
+
+  // Keep the cluster words of included frames with valid high
+  assign clu_keep = {PORTS{rst_n}} & ((vote_included & clu_candidate & {PORTS{start}}) |
+      (clu_included_reg & clu_tap_valid & {PORTS{continuing}}));
+
+  always @(posedge clk) begin : clu_zero
+    integer port;
+    for (port = 0; port < PORTS; port = port + 1) begin
+      clu_beat_data_reg[port*BW+:BW] <= clu_tap_data[port*BW+:BW] & {BW{clu_keep[port]}};
+    end
+  end
+
+  // Hold the cluster masks for the slot
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clu_included_reg <= {PORTS{1'b0}};
+      clu_present_reg  <= {PORTS{1'b0}};
+    end else if (start) begin
+      clu_included_reg <= vote_included & clu_candidate;
+      clu_present_reg  <= clu_present;
+    end
+  end
+
+  // Record the missing cluster words of beats 1 to 11
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clu_missing_reg <= {PORTS{1'b0}};
+    end else if (continuing) begin
+      clu_missing_reg <= ((beat_index_reg == BEAT_FIRST) ? {PORTS{1'b0}} : clu_missing_reg) |
+          ~clu_tap_valid;
+    end
+  end
+
+  // Run the CRC of each cluster frame beside the jet CRC
+  generate
+    for (p = 0; p < PORTS; p = p + 1) begin : g_clu_crc
+      sfj_merge_crc u_crc (
+          .s_state(clu_crc_reg[p*CW+:CW]),
+          .s_data (clu_beat_data_reg[p*BW+:BW]),
+          .m_state(clu_crc_next[p*CW+:CW])
+      );
+      assign clu_crc_wrong[p] = (clu_crc_reg[p*CW+:CW] ^ CRC_SEED) != clu_beat_data_reg[p*BW+:CW];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    clu_crc_reg <= crc_restart ? {PORTS{CRC_SEED}} : clu_crc_next;
+  end
+
+  // Report the cluster frames with the slot status
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      status_clu_present_reg  <= {PORTS{1'b0}};
+      status_clu_excluded_reg <= {PORTS{1'b0}};
+      status_clu_bad_reg      <= {PORTS{1'b0}};
+    end else if (last_beat) begin
+      status_clu_present_reg  <= clu_present_reg;
+      status_clu_excluded_reg <= clu_present_reg & ~clu_included_reg;
+      status_clu_bad_reg      <= clu_included_reg & (clu_crc_wrong | clu_missing_reg);
+    end
+  end
+
   assign m_beat_valid          = beat_valid_reg;
   assign m_beat_index          = beat_index_reg;
   assign m_beat_data           = beat_data_reg;
@@ -300,5 +414,10 @@ module sfj_merge_rx (
   assign m_status_xnum         = status_xnum_reg;
   assign m_status_offset_valid = status_offset_valid_reg;
   assign m_status_offset       = status_offset_reg;
+  assign m_clu_beat_data       = clu_beat_data_reg;
+  assign m_clu_included        = clu_included_reg;
+  assign m_status_clu_present  = status_clu_present_reg;
+  assign m_status_clu_excluded = status_clu_excluded_reg;
+  assign m_status_clu_bad      = status_clu_bad_reg;
 
 endmodule
