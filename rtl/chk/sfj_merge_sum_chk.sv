@@ -13,7 +13,9 @@ module sfj_merge_sum_chk (
     input wire                                               m_mht_valid,
     input wire [                  `SFM_SIZES*`SFM_MHT_W-1:0] m_mht_x,
     input wire [                  `SFM_SIZES*`SFM_MHT_W-1:0] m_mht_y,
-    input wire [                             `SFM_SIZES-1:0] m_mht_sat
+    input wire [                             `SFM_SIZES-1:0] m_mht_sat,
+    input wire [                              `SFM_IN_W-1:0] s_clu_beat_data,
+    input wire [                       `SFM_CLU_COUNT_W-1:0] m_clu_count
 );
 
   // Hold off checks in reset and in the first clock after it
@@ -39,6 +41,9 @@ module sfj_merge_sum_chk (
   localparam int SUMS_DELAY = 4;
   localparam int VECTOR_DELAY = 12;
   localparam longint MHT_LIMIT = 64'sd1 << 24;
+  localparam int NCLU = `SFM_CLU_COUNTS;
+  localparam int IN_CLU_COUNT_W = `SFM_IN_CLU_COUNT_W;
+  localparam longint CLU_COUNT_LIMIT = NP * ((1 << IN_CLU_COUNT_W) - 1);
 
   wire beat_header = s_beat_valid && s_beat_index == `SFM_BEAT_HEADER;
 
@@ -82,9 +87,12 @@ module sfj_merge_sum_chk (
   longint mht_x_model[NS];
   longint mht_y_model[NS];
   logic [NS-1:0] sat_model;
+  longint clu_count_model[NCLU];
 
   always_ff @(posedge clk) begin
     if (s_beat_valid && s_beat_index == `SFM_BEAT_SUMS) begin
+      for (int k = 0; k < NCLU; k++)
+      clu_count_model[k] <= port_sum(s_clu_beat_data, 0, k * IN_CLU_COUNT_W, IN_CLU_COUNT_W, 1'b0);
       for (int s = 0; s < NS; s++) begin
         etsum_model[s] <= port_sum(s_beat_data, s, 0, IN_ETSUM_W, 1'b0);
         for (int k = 0; k < NTHR; k++)
@@ -115,6 +123,20 @@ module sfj_merge_sum_chk (
       match &= longint'(count[(s*NTHR+k)*COUNT_W+:COUNT_W]) == count_model[s][k];
     end
     return match;
+  endfunction
+
+  function automatic bit clu_counts_match(input logic [NCLU*COUNT_W-1:0] count);
+    bit match = 1'b1;
+    for (int k = 0; k < NCLU; k++)
+    match &= longint'(count[k*COUNT_W+:COUNT_W]) == clu_count_model[k];
+    return match;
+  endfunction
+
+  function automatic bit clu_counts_in_range(input logic [NCLU*COUNT_W-1:0] count);
+    bit in_range = 1'b1;
+    for (int k = 0; k < NCLU; k++)
+    in_range &= longint'(count[k*COUNT_W+:COUNT_W]) <= CLU_COUNT_LIMIT;
+    return in_range;
   endfunction
 
   function automatic bit vectors_match(input logic [NS*MHT_W-1:0] x, input logic [NS*MHT_W-1:0] y,
@@ -163,6 +185,16 @@ module sfj_merge_sum_chk (
       m_etsum, m_count
   ))
   else sfj_chk_pkg::assertion_failed($sformatf("%m"));
+  a_clu_counts_exact :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_sums_valid |-> clu_counts_match(
+      m_clu_count
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
+  a_clu_counts_in_range :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_sums_valid |-> clu_counts_in_range(
+      m_clu_count
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_vectors_rounded :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) m_mht_valid |-> vectors_match(
       m_mht_x, m_mht_y, m_mht_sat
@@ -177,7 +209,7 @@ module sfj_merge_sum_chk (
   // Check that the results hold between pulses
   a_sums_held :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) !m_sums_valid |-> $stable(
-      {m_etsum, m_count}
+      {m_etsum, m_count, m_clu_count}
   ))
   else sfj_chk_pkg::assertion_failed($sformatf("%m"));
   a_vectors_held :
@@ -189,16 +221,18 @@ module sfj_merge_sum_chk (
 endmodule
 
 bind sfj_merge_sum sfj_merge_sum_chk u_sfj_merge_sum_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .s_beat_valid(s_beat_valid),
-    .s_beat_index(s_beat_index),
-    .s_beat_data (s_beat_data),
-    .m_sums_valid(m_sums_valid),
-    .m_etsum     (m_etsum),
-    .m_count     (m_count),
-    .m_mht_valid (m_mht_valid),
-    .m_mht_x     (m_mht_x),
-    .m_mht_y     (m_mht_y),
-    .m_mht_sat   (m_mht_sat)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_beat_valid   (s_beat_valid),
+    .s_beat_index   (s_beat_index),
+    .s_beat_data    (s_beat_data),
+    .m_sums_valid   (m_sums_valid),
+    .m_etsum        (m_etsum),
+    .m_count        (m_count),
+    .m_mht_valid    (m_mht_valid),
+    .m_mht_x        (m_mht_x),
+    .m_mht_y        (m_mht_y),
+    .m_mht_sat      (m_mht_sat),
+    .s_clu_beat_data(s_clu_beat_data),
+    .m_clu_count    (m_clu_count)
 );

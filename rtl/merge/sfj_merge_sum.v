@@ -10,13 +10,18 @@ module sfj_merge_sum (
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`SFM_IN_W-1:0] s_beat_data,
     /* verilator lint_on UNUSEDSIGNAL */
+    // Only the counts of cluster beat 1 are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`SFM_IN_W-1:0] s_clu_beat_data,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire m_sums_valid,
     output wire [`SFM_SIZES*`SFM_ETSUM_W-1:0] m_etsum,
     output wire [`SFM_SIZES*`SFM_THRESHOLDS*`SFM_COUNT_W-1:0] m_count,
     output wire m_mht_valid,
     output wire [`SFM_SIZES*`SFM_MHT_W-1:0] m_mht_x,
     output wire [`SFM_SIZES*`SFM_MHT_W-1:0] m_mht_y,
-    output wire [`SFM_SIZES-1:0] m_mht_sat
+    output wire [`SFM_SIZES-1:0] m_mht_sat,
+    output wire [`SFM_CLU_COUNT_W-1:0] m_clu_count
 );
 
   localparam integer NP = `SFM_PORTS;
@@ -33,6 +38,8 @@ module sfj_merge_sum (
   localparam integer MHT_SUM_W = `SFM_MHT_SUM_W;
   localparam integer FRAC = `SFM_MHT_FRAC;
   localparam integer MHT_W = `SFM_MHT_W;
+  localparam integer NCLU = `SFM_CLU_COUNTS;
+  localparam integer IN_CLU_COUNT_W = `SFM_IN_CLU_COUNT_W;
 
   // Vector sums are kept one bit wider than the exact sum, so that the
   // quotient carries its own sign bit and the rounded 2^24 fits
@@ -45,6 +52,7 @@ module sfj_merge_sum (
   localparam integer HALVES = 2;
   localparam integer HALF_ETSUM_W = IN_ETSUM_W + 1;
   localparam integer HALF_COUNT_W = IN_COUNT_W + 1;
+  localparam integer HALF_CLU_W = IN_CLU_COUNT_W + 1;
 
   localparam [IDX_W-1:0] BEAT_SUMS = `SFM_BEAT_SUMS;
   localparam [IDX_W-1:0] BEAT_MHT_X = `SFM_BEAT_MHT_X;
@@ -62,6 +70,12 @@ module sfj_merge_sum (
   reg  [                 NS*ETSUM_W-1:0] etsum_reg;
   reg  [            NS*NTHR*COUNT_W-1:0] count_reg;
   reg                                    sums_valid_reg;
+
+  // Cluster counts
+  wire [     NCLU*HALVES*HALF_CLU_W-1:0] clu_count_half;
+  reg  [     NCLU*HALVES*HALF_CLU_W-1:0] clu_count_half_reg;
+  wire [               NCLU*COUNT_W-1:0] clu_count_next;
+  reg  [               NCLU*COUNT_W-1:0] clu_count_reg;
 
   // Vectors, x a clock ahead of y through shared stages
   wire                                   vector_beat;
@@ -184,18 +198,38 @@ module sfj_merge_sum (
     end
   endgenerate
 
+  // Add the cluster counts of lane 0 in pairs, then the halves
+  generate
+    for (k = 0; k < NCLU; k = k + 1) begin : g_clu_count
+      for (h = 0; h < HALVES; h = h + 1) begin : g_half
+        localparam integer FIRST = 2 * h * BEAT_W + k * IN_CLU_COUNT_W;
+        localparam integer SECOND = (2 * h + 1) * BEAT_W + k * IN_CLU_COUNT_W;
+
+        assign clu_count_half[(k*HALVES+h)*HALF_CLU_W+:HALF_CLU_W] =
+            {1'b0, s_clu_beat_data[FIRST+:IN_CLU_COUNT_W]} +
+            {1'b0, s_clu_beat_data[SECOND+:IN_CLU_COUNT_W]};
+      end
+
+      assign clu_count_next[k*COUNT_W+:COUNT_W] =
+          {1'b0, clu_count_half_reg[k*HALVES*HALF_CLU_W+:HALF_CLU_W]} +
+          {1'b0, clu_count_half_reg[(k*HALVES+1)*HALF_CLU_W+:HALF_CLU_W]};
+    end
+  endgenerate
+
   // Step the sums, half sums from beat 1 and totals two clocks later
   always @(posedge clk) begin
     if (sums_beat) begin
-      etsum_half_reg <= etsum_half;
-      count_half_reg <= count_half;
+      etsum_half_reg     <= etsum_half;
+      count_half_reg     <= count_half;
+      clu_count_half_reg <= clu_count_half;
     end
   end
 
   always @(posedge clk) begin
     if (sums_step_reg[1]) begin
-      etsum_reg <= etsum_next;
-      count_reg <= count_next;
+      etsum_reg     <= etsum_next;
+      count_reg     <= count_next;
+      clu_count_reg <= clu_count_next;
     end
   end
 
@@ -249,5 +283,6 @@ module sfj_merge_sum (
   assign m_mht_x = mht_x_reg;
   assign m_mht_y = mht_y_reg;
   assign m_mht_sat = mht_sat_reg;
+  assign m_clu_count = clu_count_reg;
 
 endmodule

@@ -1,7 +1,8 @@
 // Merged frame
 `include "sfj_merge_defs.vh"
 
-// Waive unused ports for the list size and the sum and vector pulses
+// Waive unused ports for the list size, the sum and vector pulses and the
+// cluster list pulse and kind
 // The formatter cannot parse a pragma inside the port list, so the waiver
 // spans the module, and its ports are all declared in the header.
 // verilog_format: off
@@ -37,9 +38,23 @@ module sfj_merge_tx (
     input wire [`SFM_SIZES*`SFM_MHT_W-1:0] s_mht_x,
     input wire [`SFM_SIZES*`SFM_MHT_W-1:0] s_mht_y,
     input wire [`SFM_SIZES-1:0] s_mht_sat,
+    input wire [`SFM_IN_W-1:0] s_clu_beat_data,
+    input wire [`SFM_PORTS-1:0] s_status_clu_present,
+    input wire [`SFM_PORTS-1:0] s_status_clu_excluded,
+    input wire [`SFM_PORTS-1:0] s_status_clu_bad,
+    // The cluster list pulse and kind are read only by the bound checker
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire s_clu_list_valid,
+    input wire s_clu_list_kind,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [`SFM_LIST_W-1:0] s_clu_list,
+    input wire [`SFM_CLU_COUNT_W-1:0] s_clu_count,
     output wire [`SFM_BEAT_W-1:0] m_out_data,
     output wire m_out_valid,
-    output wire m_out_first
+    output wire m_out_first,
+    output wire [`SFM_BEAT_W-1:0] m_clu_data,
+    output wire m_clu_valid,
+    output wire m_clu_first
 );
 
   localparam integer NP = `SFM_PORTS;
@@ -251,6 +266,26 @@ module sfj_merge_tx (
   assign m_out_data  = out_data_reg;
   assign m_out_valid = out_valid_reg;
   assign m_out_first = out_first_reg;
+
+  // Send the cluster frame in the clocks of the jet frame
+  sfj_merge_tx_clu u_clu (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .s_beat_valid         (s_beat_valid),
+      .s_beat_index         (s_beat_index),
+      .s_clu_beat_data      (s_clu_beat_data),
+      .s_status_valid       (s_status_valid),
+      .s_status_xnum        (s_status_xnum),
+      .s_status_clu_present (s_status_clu_present),
+      .s_status_clu_excluded(s_status_clu_excluded),
+      .s_status_clu_bad     (s_status_clu_bad),
+      .s_beat_enable        (beat_enable_reg),
+      .s_clu_list           (s_clu_list),
+      .s_clu_count          (s_clu_count),
+      .m_clu_data           (m_clu_data),
+      .m_clu_valid          (m_clu_valid),
+      .m_clu_first          (m_clu_first)
+  );
 
 endmodule
 
