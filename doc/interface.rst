@@ -817,12 +817,17 @@ Merger of four instances
 ------------------------
 
 ``sfj_merge`` is a companion block with its own top level. It takes the
-output frames of four instances and sends one frame for the whole region of
-64 core columns by 40 rows: the twelve leading jets of each size over the
-four cores, the summed ET sums, counts and missing-HT vectors, rounded once,
-and the error flags of every instance. It runs on the instances' clock, has
-no timing counter of its own, never applies back-pressure and sends each
-merged frame a constant 16 clocks after the frames that it merges.
+jet and cluster frames of four instances and sends one frame of each kind
+for the whole region of 64 core columns by 40 rows. The merged jet frame
+carries the twelve leading jets of each size over the four cores, the
+summed ET sums, counts and missing-HT vectors, rounded once, and the error
+flags of every instance. The merged cluster frame carries the twelve
+leading e/γ and the twelve leading τ candidates over the four cores, the
+summed cluster counts and the lane flags of both layers. The merger runs on
+the instances' clock, has no timing counter of its own, never applies
+back-pressure and sends both merged frames of a slot in the same clocks, a
+constant 16 clocks after the frames that it merges. This page describes
+revision 2 of the merger.
 
 The conventions of this page hold for the merger too: a clock is named by
 the rising edge that ends it, the reset is synchronous and active low,
@@ -841,9 +846,18 @@ Port                 Width  Dir   Description
                                   bits ``256*p+255 : 256*p``
 ``s_in_valid``       4      in    ``m_out_valid`` of instance p in bit p
 ``s_in_first``       4      in    ``m_out_first`` of instance p in bit p
+``s_clu_data``       1024   in    Cluster frame beats of the four instances;
+                                  port p at bits ``256*p+255 : 256*p``
+``s_clu_valid``      4      in    ``m_clu_valid`` of instance p in bit p
+``s_clu_first``      4      in    ``m_clu_first`` of instance p in bit p
 ``m_out_data``       256    out   Merged beat; lane l at bits ``64*l+63 : 64*l``
 ``m_out_valid``      1      out   High for the 12 beats of every merged frame
 ``m_out_first``      1      out   High on beat 0 of every merged frame
+``m_clu_data``       256    out   Merged cluster beat; lane l at bits
+                                  ``64*l+63 : 64*l``
+``m_clu_valid``      1      out   High for the 12 beats of every merged
+                                  cluster frame
+``m_clu_first``      1      out   High on beat 0 of every merged cluster frame
 ``s_apb_psel``       1      in    APB4 select
 ``s_apb_penable``    1      in    APB4 enable
 ``s_apb_pwrite``     1      in    APB4 write
@@ -858,7 +872,9 @@ Port                 Width  Dir   Description
 
 Port p always stands for global columns 16p to 16p+15, which are the sector
 columns 6 to 21 of the instance that drives it. Connect instance p's
-``m_out_data``, ``m_out_valid`` and ``m_out_first`` to port p directly.
+``m_out_data``, ``m_out_valid`` and ``m_out_first`` to port p directly, and
+its ``m_clu_data``, ``m_clu_valid`` and ``m_clu_first`` to the cluster
+inputs of the same port.
 
 Delayed streams
 ~~~~~~~~~~~~~~~
@@ -866,7 +882,9 @@ Delayed streams
 Each port has a ``DELAY`` register d (0 to 7, reset 0). The merger works on
 the delayed stream of each port: the delayed word of port p in clock t is
 the word (data, valid and first) that was on the port's pins in clock
-t - d. A ``DELAY`` write that completes in clock c applies to the delayed
+t - d. The delayed cluster word of port p is taken from the cluster inputs
+the same way, with the same d, so ``DELAY`` moves both frames of a port
+together. A ``DELAY`` write that completes in clock c applies to the delayed
 words of clock c and later, so a change in mid-traffic can repeat or skip up
 to 7 words of that port. A word on the pins in a clock in which ``rst_n`` is
 low, or before the last reset, delays to a word with valid and first low.
@@ -878,7 +896,8 @@ is delayed by k clocks, set the ``DELAY`` of the other three ports to k. The
 ``OFFSET`` registers report the value that a port lacks.
 
 A port presents beat 0 in clock t when its delayed word of clock t has valid
-and first high.
+and first high. It presents cluster beat 0 when its delayed cluster word of
+clock t has valid and first high. Only a jet beat 0 starts a slot.
 
 Slots
 ~~~~~
@@ -929,6 +948,37 @@ flagged suspect.
 An included port has a halo error when any of bits 0 to 5, 22 to 27, 32
 to 37 and 54 to 59 of lanes 1, 2 or 3 of its beat 0 is set, that is a
 flag of the EM or the hadronic lane of one of its halo columns.
+
+Cluster frames of the ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The slots are those of the jet frames, and the crossing vote reads the jet
+frames only. Within the slot that starts in S, port p's cluster frame is:
+
+* present when the port presents cluster beat 0 in S, and absent otherwise,
+  whatever it sends later in the slot,
+* included when the port's jet frame is included, its cluster frame is
+  present and bits 11:0 of lane 0 of its cluster beat 0 equal the merged
+  crossing number,
+* excluded when it is present and not included, so a cluster frame beside
+  an absent or excluded jet frame is excluded, and an absent cluster frame
+  is never excluded,
+* bad when it is included and either the CRC-32 of its cluster beats 0 to
+  10 differs from bits 31:0 of lane 0 of its cluster beat 11, or its
+  cluster valid is low in any of beats 1 to 11. The CRC is taken as for a
+  jet frame, after the zeroing below.
+
+Cluster beat b (0 to 11) of a port is its delayed cluster word of clock
+S+b, and a word with valid low is taken as all zero. A cluster beat 0 in
+S+1 to S+11 is ignored. No offset is kept for it, and for a present cluster
+frame the word is still taken as that beat. A cluster beat 0 in a clock in
+which no slot starts or runs is ignored as well. A cluster frame that is
+absent or excluded contributes nothing: its lists are empty and its counts
+and lane flags are zero. A bad cluster frame's data are still used, and
+every cluster that it contributes to the merged lists is flagged suspect.
+
+Nothing of the cluster frames changes the merged jet frame or the jet
+status, counters and offsets.
 
 Merged lists
 ~~~~~~~~~~~~
@@ -982,6 +1032,46 @@ Bits   Merged jet word field
 31:29  Zero
 ====== ====================================================
 
+Merged cluster lists
+~~~~~~~~~~~~~~~~~~~~
+
+List l (0 for e/γ, 1 for τ) of port p is the twelve instance cluster words
+of its cluster beats 2+2l and 3+2l, placed as in `Cluster frame`_. Each
+entry is converted as a jet entry is:
+
+* An entry whose valid bit (27) is low is empty. Its key is 0 and its
+  merged word is 0, whatever its other bits hold.
+* Otherwise its global column is φg = 16p + ((φ - 6) mod 16), with φ the
+  5-bit anchor column of the entry, and its key is the 26-bit number
+  {1, ET, 63 - η, 63 - φg}, with the 13-bit ET. A greater key is a better
+  cluster: higher ET, then lower row, then lower global column.
+
+A list is out of order when the key of some entry k (0 to 10) is less than
+the key of entry k+1. When list l of an included cluster frame is out of
+order, every valid entry of the merged list l is flagged suspect. The
+merged list l is M = merge(merge(L0, L1), merge(L2, L3)), with merge(a, b)
+as in `Merged lists`_, so it is exactly the first twelve of the 48 entries
+sorted by key when the lists are in order.
+
+The merged cluster word of a valid entry carries the instance's ET, η,
+isolated and saturated bits, the global column φg, and the suspect bit set
+when the instance's suspect bit is set, when the entry came from a bad
+cluster frame, or when its list is flagged as above. An empty entry is
+zero, and no flag is ever set on it.
+
+====== ====================================================
+Bits   Merged cluster word field
+====== ====================================================
+12:0   ET, 0.5 GeV steps
+18:13  η, the anchor row 0 to 39
+24:19  φg, the global anchor column 0 to 63
+25     Isolated
+26     Saturated
+27     Suspect
+28     Valid
+31:29  Zero
+====== ====================================================
+
 Sums and vectors
 ~~~~~~~~~~~~~~~~
 
@@ -1001,6 +1091,11 @@ floor(V / 1024) and r = V - 1024 q, the result is q + 1 when r > 512 or when
 r = 512 and q is odd, and q otherwise. The result is a 26-bit two's
 complement number, which holds every possible sum, including four ports at
 2^32 - 1 (2^24 after rounding) and four at -2^32 (-2^24).
+
+Each of the four cluster counts, bits 8k+7 : 8k of lane 0 of cluster beat 1
+(k = 0 for e/γ, 1 for isolated e/γ, 2 for τ, 3 for isolated τ), is added
+over the included cluster frames into a 10-bit count, which cannot
+overflow.
 
 Merged frame
 ~~~~~~~~~~~~
@@ -1038,8 +1133,7 @@ Beat   Lane   Bits       Content
 The lane flags of beat 0 come from lanes 1 to 3 of beat 0 of the included
 ports. The flag of core column 6+c (c = 0 to 15) of each kind is the OR of
 bits 6+c and 38+c, the EM and the hadronic lane of that column, so the
-merged frame keeps one bit a column. The merger does not merge the
-instances' cluster frames. Lane 3 of beats 1, 8 and 9 is zero. Entry i of size s
+merged frame keeps one bit a column. Lane 3 of beats 1, 8 and 9 is zero. Entry i of size s
 is in beat 2+2s+floor(i/8), lane floor((i mod 8)/2), bits 31:0 for even i
 and 63:32 for odd i, and lanes 2 and 3 of beats 3, 5 and 7 are zero. The
 CRC is zlib's CRC-32 over the 352 bytes of beats 0 to 10, in the order of
@@ -1049,6 +1143,47 @@ Since a slot starts with the delayed beat 0 and a port with ``DELAY`` 0
 presents its pins undelayed, a merged frame leaves 16 clocks after the
 latest port's beat 0 is on its pins, and so at most 55 clocks after the
 nominal trailer of the latest instance.
+
+Merged cluster frame
+~~~~~~~~~~~~~~~~~~~~
+
+The merged cluster frame of the slot that starts in S is sent in the clocks
+of the merged jet frame of that slot, beat 0 on the pins in clock S+16.
+``m_clu_valid`` and ``m_clu_first`` equal ``m_out_valid`` and
+``m_out_first`` in every clock, and ``m_clu_data`` is zero whenever no
+merged cluster frame is sent. Unused bits are zero.
+
+====== ====== ========== ========================================================
+Beat   Lane   Bits       Content
+====== ====== ========== ========================================================
+0      0      11:0       Merged crossing number
+0      0      19:16      Cluster present, bit 16+p for port p
+0      0      23:20      Cluster excluded
+0      0      27:24      Cluster bad
+0      1      63:0       EM missing-header flags, bit 16p+c for lane 6+c of port p
+0      2      63:0       EM crossing-mismatch flags, placed the same way
+0      3      63:0       EM bad-CRC flags, placed the same way
+1      0      9:0        Count of e/γ candidates
+1      0      19:10      Count of isolated e/γ candidates
+1      0      29:20      Count of τ candidates
+1      0      39:30      Count of isolated τ candidates
+2-3    all    all        Merged e/γ list
+4-5    all    all        Merged τ list
+6      1      63:0       Hadronic missing-header flags, bit 16p+c for lane
+                         34+c of port p
+6      2      63:0       Hadronic crossing-mismatch flags, placed the same way
+6      3      63:0       Hadronic bad-CRC flags, placed the same way
+7-10   all    all        Zero
+11     0      31:0       CRC-32
+====== ====== ========== ========================================================
+
+The lane flags come from lanes 1 to 3 of cluster beat 0 of the included
+cluster frames, bit 6+c for the EM lane of core column 6+c and bit 38+c for
+its hadronic lane. Unlike the merged jet frame, the two layers are not
+ORed. Entry i of list l is in beat 2+2l+floor(i/8), lane floor((i mod
+8)/2), bits 31:0 for even i and 63:32 for odd i, and lanes 2 and 3 of beats
+3 and 5 are zero. The CRC is zlib's CRC-32 over the 352 bytes of beats 0 to
+10, in the order of the instance frame.
 
 Merger registers
 ~~~~~~~~~~~~~~~~
@@ -1061,60 +1196,75 @@ effect, and such a read returns zero. A write updates only the bytes whose
 strobe is set and takes effect in the clock in which it completes. A read
 returns the value of the clock of its setup phase.
 
-=================== ================== ====== ============ =======================================
-Offset              Name               Access Reset        Fields
-=================== ================== ====== ============ =======================================
-``0x0000``          ``ID``             RO     0x53464D01   31:8 ``SFM`` in ASCII, 7:0 revision
-``0x0004``          ``CTRL``           WO     0            0 CNT_CLEAR; write 1 to act, reads 0
-``0x0008``          ``STATUS``         RO     0            3:0 present, 7:4 excluded, 11:8 bad,
-                                                           15:12 halo error, bit 4g+p for port p;
-                                                           27:16 merged crossing; 31 a slot ran
-``0x0010 + 4p``     ``DELAY[p]``       RW     0            2:0 delay of port p in clocks
-``0x0020 + 4p``     ``OFFSET[p]``      RO     0            3:0 offset of the last ignored beat 0,
-                                                           1 to 11, or 0 for none
-``0x0040 + 4p``     ``ABSENT_CNT[p]``  RO     0            15:0 slots with port p absent
-``0x0050 + 4p``     ``EXCL_CNT[p]``    RO     0            15:0 slots with port p excluded
-``0x0060 + 4p``     ``BAD_CNT[p]``     RO     0            15:0 slots with port p bad
-=================== ================== ====== ============ =======================================
+=================== ======================== ====== ============ ========================================
+Offset              Name                     Access Reset        Fields
+=================== ======================== ====== ============ ========================================
+``0x0000``          ``ID``                   RO     0x53464D02   31:8 ``SFM`` in ASCII, 7:0 revision
+``0x0004``          ``CTRL``                 WO     0            0 CNT_CLEAR; write 1 to act, reads 0
+``0x0008``          ``STATUS``               RO     0            3:0 present, 7:4 excluded, 11:8 bad,
+                                                                 15:12 halo error, bit 4g+p for port p;
+                                                                 27:16 merged crossing; 31 a slot ran
+``0x000C``          ``CLU_STATUS``           RO     0            3:0 cluster present, 7:4 cluster
+                                                                 excluded, 11:8 cluster bad, bit 4g+p
+                                                                 for port p; 31 a slot ran
+``0x0010 + 4p``     ``DELAY[p]``             RW     0            2:0 delay of port p in clocks
+``0x0020 + 4p``     ``OFFSET[p]``            RO     0            3:0 offset of the last ignored beat 0,
+                                                                 1 to 11, or 0 for none
+``0x0040 + 4p``     ``ABSENT_CNT[p]``        RO     0            15:0 slots with port p absent
+``0x0050 + 4p``     ``EXCL_CNT[p]``          RO     0            15:0 slots with port p excluded
+``0x0060 + 4p``     ``BAD_CNT[p]``           RO     0            15:0 slots with port p bad
+``0x0070 + 4p``     ``CLU_ABSENT_CNT[p]``    RO     0            15:0 slots with port p's cluster frame
+                                                                 absent
+``0x0080 + 4p``     ``CLU_EXCL_CNT[p]``      RO     0            15:0 slots with port p's cluster frame
+                                                                 excluded
+``0x0090 + 4p``     ``CLU_BAD_CNT[p]``       RO     0            15:0 slots with port p's cluster frame
+                                                                 bad
+=================== ======================== ====== ============ ========================================
 
 ``ID`` holds the letters ``SFM`` in bits 31:8 and the revision of the merger's
-register map and frame, 1, in bits 7:0. A read of ``CTRL`` returns zero
+register map and frames, 2, in bits 7:0. Revision 1 had no cluster
+inputs, no merged cluster frame and no cluster registers. A read of ``CTRL`` returns zero
 without error, and bits 31:3 of a ``DELAY`` write are ignored.
 
-The slot that starts in S updates ``STATUS``, the counters and the offsets
-together in clock S+16, so that a read whose setup phase is in clock S+17
+The slot that starts in S updates ``STATUS``, ``CLU_STATUS``, the counters
+and the offsets together in clock S+16, so that a read whose setup phase is in clock S+17
 or later sees the slot's values and one in S+16 or earlier the previous
-ones. ``STATUS`` takes every field of the slot. Each counter counts one for
-every slot in which its port was absent, excluded or bad, and stops at
-65535. ``OFFSET[p]`` takes the offset of port p's last ignored beat 0 of the
+ones. ``STATUS`` and ``CLU_STATUS`` take every field of the slot. Each counter
+counts one for every slot in which its port, or its port's cluster frame
+for the ``CLU_`` counters, was absent, excluded or bad, and stops at
+65535. Only slots that the merger ran are counted. ``OFFSET[p]`` takes the offset of port p's last ignored beat 0 of the
 slot, and keeps its value when the slot ignored no beat 0 of port p.
 
 A ``CTRL.CNT_CLEAR`` write that completes in clock c clears every counter
 and offset in clock c+1, so a read whose setup phase is in c+2 or later
 sees zero. When a slot's update falls in that same clock c+1, a counter
 that the slot counts becomes 1 and an offset that the slot sets takes the
-new offset, so no event is lost. ``CNT_CLEAR`` leaves ``STATUS`` and the
-``DELAY`` registers as they are.
+new offset, so no event is lost. This holds for the cluster counters
+alike. ``CNT_CLEAR`` leaves ``STATUS``, ``CLU_STATUS`` and the ``DELAY``
+registers as they are.
 
 Merger reset
 ~~~~~~~~~~~~
 
 Let r be the first clock in which ``rst_n`` is low. In clock r the outputs
 still show what the merger computed before it. From clock r+1 until a merged
-frame of a slot that started after the reset, ``m_out_valid`` and
-``m_out_first`` are low and ``m_out_data`` is zero, so a frame in progress
-is cut after the beat that is on the pins in clock r. ``s_apb_pready`` is
+frame of a slot that started after the reset, ``m_out_valid``,
+``m_out_first``, ``m_clu_valid`` and ``m_clu_first`` are low and
+``m_out_data`` and ``m_clu_data`` are zero, so the frames in progress are
+cut after the beats that are on the pins in clock r. ``s_apb_pready`` is
 low in every clock in which ``rst_n`` is low, and an APB transfer that would
 complete in clock r or later ends without a response and has no effect.
-A reset drops the slot in progress and every frame inside the merger, and
+A reset drops the slot in progress and every frame of both kinds inside the merger, and
 returns every register to its reset value, the ``DELAY`` registers included.
 After reset the merger is idle. Its first slot needs a beat 0 that was on
 the pins with ``rst_n`` high, and an APB transfer whose setup phase is in
 the first clock after reset completes normally.
 
-An instance in reset sends no frame, so its port is absent in the slots of
-that time. An instance that is reset in the middle of a frame drops valid,
-so that port is bad in that slot and its missing beats are taken as zero.
+An instance in reset sends no frame of either kind, so its port and its
+cluster frame are absent in the slots of that time, and only the absent
+counters count. An instance that is reset in the middle of a frame drops
+valid, so that port and its cluster frame are bad in that slot and their
+missing beats are taken as zero.
 
 Merger requests that meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1132,4 +1282,12 @@ Beat 0 in the last clock of a slot (S+11)       Ignored, offset 11; a beat 0 in 
 Beat 0 of a present port inside its slot        Ignored, offset kept, word taken as that
                                                 beat
 Equal crossing votes                            Lowest-numbered port's number wins
+Cluster beat 0 inside a slot (S+1 to S+11)      Ignored, no offset kept, word taken as
+                                                that beat of a present cluster frame
+Cluster beat 0 outside any slot                 Ignored, starts no slot
+Cluster frame present, jet frame absent         Cluster frame excluded
+Cluster frame present, jet frame excluded       Cluster frame excluded
+Jet frame included, cluster frame absent        Cluster frame absent, jet frame counts as
+                                                included
+Cluster counter increment and ``CNT_CLEAR``     Counter becomes 1
 =============================================== =========================================
