@@ -441,3 +441,68 @@ heights of the crossing's configuration, which the script takes from the
 register writes in the event file. The target is 99.9% of jets within 1 LSB
 and every jet within 2 LSB. The script exits non-zero when the target is
 missed or no jet was compared, and ``make accuracy`` runs it.
+
+Merger model
+------------
+
+The merger of four instances has a model of its own,
+``dv/model/sfm_model.py``, written from the merger sections of
+:doc:`interface`. It reads a merger event file and writes the expected file
+of ``tb_merge``, whose records :doc:`verification` describes under "Merger
+event and expected files". The cluster pins of a port are given by
+``CWORD`` records, in the form of the ``WORD`` records of the jet pins, and
+the model writes a ``CLU`` record with the merged cluster beat in every
+clock that has an ``OUT`` record. You normally run it through the scenario
+generator, which writes both files and then runs the model and the
+independent check:
+
+.. code-block:: text
+
+   python3 dv/model/gen_merge.py --scenario merge_clu_random --seed 90 \
+       --out-dir build/merge/merge_clu_random --model
+
+The generator exits non-zero when the model or the check fails. Every
+scenario drives both streams of every port. The cluster frames come from a
+random generator of their own, seeded from the scenario's seed, so the jet
+frames of a scenario do not depend on them.
+
+Slots are found from the delayed jet stream alone, and each slot then takes
+the delayed words of both streams from its first 12 clocks. A port's
+cluster frame is present when its delayed cluster word in the slot's first
+clock has valid and first high. It is included when the port's jet frame is
+included and bits 11:0 of lane 0 of its beat 0 carry the crossing number of
+the jet vote, and it is excluded when it is present and not included. An
+included frame is bad on a CRC mismatch or a valid low in beats 1 to 11.
+Each cluster entry is converted to a 26-bit key and a merged word, and each
+list is merged with the same network function as the jet lists, so a list
+that is out of order gives the network's own result. The suspect bit of an
+out-of-order list is set on valid entries only, and an empty entry stays
+zero. The model then sums the four counts, copies the EM and hadronic core
+flags into beats 0 and 6, and adds the CRC.
+
+``CLU_STATUS`` and the three cluster counter arrays take the slot's groups
+in the clock of its jet status. Within one clock edge a ``CNT_CLEAR`` is
+applied before a slot's count, so an increment and a clear in the same
+clock leave the counter at 1, as for the jet counters.
+
+Merger check
+~~~~~~~~~~~~
+
+``dv/model/sfm_check.py`` checks an expected file against its event file
+and shares no code with the model. It rebuilds the delayed streams from the
+pins, the resets and the ``DELAY`` writes, finds the slot starts on its
+own, and rebuilds both merged frames of every slot. For the cluster frame
+it decides presence, inclusion and bad frames again, recomputes the counts,
+the lane flags and the CRC with ``zlib``, and sorts the valid entries of the
+included frames (48 at most a list) with Python's sort on ET, row and
+global column. The first 12 must equal the merged list bit for bit, empty
+entries included.
+
+The order of a list that is out of order is set by the network alone,
+which the check does not implement. For such a list it checks instead that
+every nonzero merged entry is an entry of an included frame, valid and
+flagged suspect, and used once, and that the frame's CRC matches its beats
+0 to 10. It also requires a ``CLU`` record in exactly the clocks of the
+``OUT`` records with the same first bit, and checks the reads of ``ID``
+(0x53464D02), ``CLU_STATUS`` and the cluster counters against the headers of
+the merged cluster frames, the clears and the resets.

@@ -10,9 +10,12 @@ PORTS = 4
 MAX_REPORTS = 20
 BEAT_NAMES = ["header and lane flags", "sums and counts"] + ["list of size %d" % (b // 2 - 1) for b in range(2, 8)] + \
     ["MHTx", "MHTy", "zero", "CRC"]
-ID_VALUE = 0x53464D01
+CLU_BEAT_NAMES = ["header and EM flags", "counts", "e/γ list", "e/γ list", "τ list", "τ list",
+                  "hadronic flags", "zero", "zero", "zero", "zero", "CRC"]
+ID_VALUE = 0x53464D02
 WRITABLE = {0x04, 0x10, 0x14, 0x18, 0x1C}
-READABLE = {0x00, 0x04, 0x08} | {base + 4 * p for base in (0x10, 0x20, 0x40, 0x50, 0x60) for p in range(PORTS)}
+READABLE = {0x00, 0x04, 0x08, 0x0C} | {base + 4 * p for base in (0x10, 0x20, 0x40, 0x50, 0x60, 0x70, 0x80, 0x90)
+                                      for p in range(PORTS)}
 
 
 def fail(message):
@@ -26,6 +29,7 @@ def load_events(path):
     clocks = 0
     resets = set()
     pins = {}
+    cluster_pins = {}
     writes = []
     reads = []
     with open(path) as handle:
@@ -34,8 +38,9 @@ def load_events(path):
             if not fields:
                 continue
             head = fields[0]
-            if head == "WORD" and len(fields) == 6:
-                pins[(int(fields[1]), int(fields[2]))] = (fields[3] == "1", fields[4] == "1", int(fields[5], 16))
+            if head in ("WORD", "CWORD") and len(fields) == 6:
+                stream = pins if head == "WORD" else cluster_pins
+                stream[(int(fields[1]), int(fields[2]))] = (fields[3] == "1", fields[4] == "1", int(fields[5], 16))
             elif head == "APB" and len(fields) == 6 and fields[2] == "W":
                 writes.append((int(fields[1]), int(fields[3], 16), int(fields[4], 16), int(fields[5], 16)))
             elif head == "APB" and len(fields) == 4 and fields[2] == "R":
@@ -46,11 +51,12 @@ def load_events(path):
                 clocks = int(fields[1])
             else:
                 fail(f"{path}:{number}: unknown record '{line.strip()}'")
-    return clocks, resets, pins, writes, reads
+    return clocks, resets, pins, cluster_pins, writes, reads
 
 
 def load_expected(path):
     beats = {}
+    cluster_beats = {}
     starts = []
     responses = {}
     with open(path) as handle:
@@ -65,6 +71,11 @@ def load_expected(path):
                 beats[clock] = (fields[2] == "1", int(fields[3], 16))
                 if fields[2] == "1":
                     starts.append(clock)
+            elif fields[0] == "CLU" and len(fields) == 4 and len(fields[3]) == 64:
+                clock = int(fields[1])
+                if clock in cluster_beats:
+                    fail(f"{path}:{number}: two CLU records in clock {clock}")
+                cluster_beats[clock] = (fields[2] == "1", int(fields[3], 16))
             elif fields[0] == "LAT" and len(fields) == 2:
                 pass
             elif fields[0] == "APB" and len(fields) in (4, 5):
@@ -74,15 +85,16 @@ def load_expected(path):
                 responses[clock] = fields[2:]
             else:
                 fail(f"{path}:{number}: unknown record '{line.strip()}'")
-    return beats, sorted(starts), responses
+    return beats, cluster_beats, sorted(starts), responses
 
 
 class Inputs:
-    """Delayed port words rebuilt from the pins, the resets and the DELAY writes."""
+    """Delayed port words of both streams rebuilt from the pins, the resets and the DELAY writes."""
 
-    def __init__(self, resets, pins, writes):
+    def __init__(self, resets, pins, cluster_pins, writes):
         self.resets = resets
         self.pins = pins
+        self.cluster_pins = cluster_pins
         self.changes = [[] for _ in range(PORTS)]
         for setup, addr, data, strb in writes:
             register = addr & ~3
@@ -100,11 +112,11 @@ class Inputs:
             value = setting
         return value
 
-    def word(self, port, clock):
+    def word(self, port, clock, cluster=False):
         source = clock - self.delay(port, clock)
         if source < 0 or any(c in self.resets for c in range(source, clock + 1)):
             return False, False, 0
-        return self.pins.get((source, port), (False, False, 0))
+        return (self.cluster_pins if cluster else self.pins).get((source, port), (False, False, 0))
 
 
 # Field helpers
@@ -131,6 +143,10 @@ def rounded(total):
 
 # One frame
 
+COUNTED = ("frames", "beats", "entries", "sorted_lists", "disordered_lists", "sums", "clu_frames", "clu_beats",
+           "clu_entries", "clu_sorted_lists", "clu_disordered_lists")
+
+
 class Tally:
     def __init__(self):
         self.frames = 0
@@ -141,6 +157,11 @@ class Tally:
         self.sums = 0
         self.register_reads = 0
         self.counter_reads = 0
+        self.clu_frames = 0
+        self.clu_beats = 0
+        self.clu_entries = 0
+        self.clu_sorted_lists = 0
+        self.clu_disordered_lists = 0
         self.pending = []
         self.differences = []
 
@@ -229,15 +250,131 @@ def rebuild(inputs, start):
 
     payload = b"".join(beat.to_bytes(32, "little") for beat in beats[:11])
     beats[11] = zlib.crc32(payload)
-    return beats, disordered, None
+    return beats, disordered, None, (winner, included)
 
 
-def check_frame(tally, inputs, shown, start):
+def rebuild_clusters(inputs, start, winner, jet_included):
+    """The merged cluster frame of a slot, as 12 beats, and its out-of-order lists with their entries."""
+    words = [[inputs.word(p, start + b, cluster=True) for b in range(12)] for p in range(PORTS)]
+    present = [words[p][0][0] and words[p][0][1] for p in range(PORTS)]
+    included = [present[p] and jet_included[p] and field(words[p][0][2], 0, 12) == winner for p in range(PORTS)]
+    data = [[w[2] if w[0] else 0 for w in words[p]] if included[p] else [0] * 12 for p in range(PORTS)]
+    bad = [False] * PORTS
+    for p in range(PORTS):
+        if included[p]:
+            payload = b"".join(beat.to_bytes(32, "little") for beat in data[p][:11])
+            short = not all(w[0] for w in words[p][1:])
+            bad[p] = short or zlib.crc32(payload) != data[p][11] & 0xFFFFFFFF
+
+    # Header, EM flags in beat 0 and hadronic flags in beat 6
+    lanes = [[0] * 4 for _ in range(12)]
+    lanes[0][0] = winner
+    for p in range(PORTS):
+        lanes[0][0] += (present[p] << (16 + p)) + ((present[p] and not included[p]) << (20 + p)) + (bad[p] << (24 + p))
+        for index in (1, 2, 3):
+            flags = lane_of(data[p][0], index)
+            lanes[0][index] += field(flags, 6, 16) << (16 * p)
+            lanes[6][index] += field(flags, 38, 16) << (16 * p)
+    for k in range(4):
+        lanes[1][0] += sum(field(lane_of(data[p][1], 0), 8 * k, 8) for p in range(PORTS)) << (10 * k)
+    beats = [sum(value << (64 * index) for index, value in enumerate(row)) for row in lanes]
+
+    # Lists by a plain sort of all 48 entries
+    disordered = []
+    for kind in range(2):
+        pool = []
+        in_order = True
+        for p in range(PORTS):
+            previous = None
+            for index in range(12):
+                beat, shift = entry_spot(kind, index)
+                raw = field(data[p][beat], shift, 32)
+                if raw >> 27 & 1:
+                    column = 16 * p + (field(raw, 19, 5) - 6) % 16
+                    cluster = (field(raw, 0, 13), field(raw, 13, 6), column, field(raw, 24, 1), field(raw, 25, 1),
+                               field(raw, 26, 1) | bad[p])
+                    rank = (1, cluster[0], -cluster[1], -cluster[2])
+                    pool.append(cluster)
+                else:
+                    rank = (0,)
+                if previous is not None and previous < rank:
+                    in_order = False
+                previous = rank
+        if not in_order:
+            disordered.append((kind, pool))
+            continue
+        best = sorted(pool, key=lambda cluster: (-cluster[0], cluster[1], cluster[2]))[:12]
+        for index, (et, eta, column, isolated, sat, suspect) in enumerate(best):
+            beat, shift = entry_spot(kind, index)
+            word = et + (eta << 13) + (column << 19) + (isolated << 25) + (sat << 26) + (suspect << 27) + (1 << 28)
+            beats[beat] += word << shift
+
+    payload = b"".join(beat.to_bytes(32, "little") for beat in beats[:11])
+    beats[11] = zlib.crc32(payload)
+    return beats, disordered
+
+
+def check_clusters(tally, inputs, shown, start, winner, jet_included):
+    where = f"cluster frame of slot {start} (beat 0 in clock {start + 16})"
+    beats, disordered = rebuild_clusters(inputs, start, winner, jet_included)
+    tally.clu_frames += 1
+    tally.clu_disordered_lists += len(disordered)
+    tally.clu_sorted_lists += 2 - len(disordered)
+
+    # Compare whole beats, less the lists that no plain sort decides
+    mask_out = {}
+    for kind, _ in disordered:
+        for index in range(12):
+            beat, shift = entry_spot(kind, index)
+            mask_out[beat] = mask_out.get(beat, 0) | (0xFFFFFFFF << shift)
+    for b, (first, value) in enumerate(shown):
+        if first != (b == 0):
+            tally.differ(where, f"beat {b} has m_clu_first {int(first)}")
+        tally.clu_beats += 1
+        if b == 11 and disordered:
+            continue
+        keep = ~mask_out.get(b, 0)
+        for index in range(4):
+            got = lane_of(value & keep, index)
+            want = lane_of(beats[b] & keep, index)
+            if got != want:
+                tally.differ(where, f"beat {b} ({CLU_BEAT_NAMES[b]}) lane {index} is {got:016x}, rebuilt {want:016x}")
+    tally.clu_entries += sum(1 for b, (_, value) in enumerate(shown) if 2 <= b <= 5
+                             for index in range(8) if field(value, 32 * index, 32) >> 28 & 1)
+
+    # Out-of-order lists: every merged cluster is one of the inputs, flagged suspect
+    full = [value for _, value in shown]
+    for kind, pool in disordered:
+        remaining = list(pool)
+        for index in range(12):
+            beat, shift = entry_spot(kind, index)
+            if beat >= len(full):
+                continue
+            raw = field(full[beat], shift, 32)
+            if raw == 0:
+                continue
+            cluster = (field(raw, 0, 13), field(raw, 13, 6), field(raw, 19, 6), field(raw, 25, 1), field(raw, 26, 1))
+            if raw >> 28 != 1 or not raw >> 27 & 1:
+                tally.differ(where, f"list {kind} entry {index} {raw:08x} is not a valid suspect cluster")
+                continue
+            match = next((c for c in remaining if c[:5] == cluster), None)
+            if match is None:
+                tally.differ(where, f"list {kind} entry {index} {raw:08x} is not among the included entries")
+            else:
+                remaining.remove(match)
+    if disordered and len(full) == 12:
+        payload = b"".join(beat.to_bytes(32, "little") for beat in full[:11])
+        if zlib.crc32(payload) != full[11]:
+            tally.differ(where, "cluster frame CRC differs from zlib's CRC of beats 0 to 10")
+
+
+def check_frame(tally, inputs, shown, clu_shown, start):
     where = f"frame of slot {start} (beat 0 in clock {start + 16})"
-    beats, disordered, problem = rebuild(inputs, start)
+    beats, disordered, problem, vote = rebuild(inputs, start)
     if problem:
         tally.differ(where, problem)
         return
+    check_clusters(tally, inputs, clu_shown, start, *vote)
     tally.frames += 1
     tally.sums += 3 * 7
     skip = {}
@@ -323,8 +460,8 @@ def slot_starts(clocks, inputs):
     return starts, offsets
 
 
-def check_counters(tally, clocks, resets, reads, writes, beats, updates, offsets):
-    """Counters and OFFSET against the frame headers, the clears and the resets."""
+def check_counters(tally, clocks, resets, reads, writes, beats, cluster_beats, updates, offsets):
+    """Counters of both frames and OFFSET against the frame headers, the clears and the resets."""
     edges = [(s + 16, 1, s) for s in updates]
     for setup, addr, data, strb in writes:
         if addr & 0xFFFC == 0x04 and strb & 1 and data & 1 and not any(c in resets for c in range(setup, setup + 3)):
@@ -337,7 +474,7 @@ def check_counters(tally, clocks, resets, reads, writes, beats, updates, offsets
     position = 0
     for setup, addr in sorted(reads):
         word = addr & 0xFFFC
-        if not (0x20 <= word <= 0x2C or 0x40 <= word <= 0x6C) or setup + 2 >= clocks:
+        if not (0x20 <= word <= 0x2C or 0x40 <= word <= 0x9C) or setup + 2 >= clocks:
             continue
         if any(c in resets for c in range(setup, setup + 3)):
             continue
@@ -347,12 +484,15 @@ def check_counters(tally, clocks, resets, reads, writes, beats, updates, offsets
             if kind != 1:
                 counts, latest = {}, {}
                 continue
-            header = lane_of(beats[start + 16][1], 0)
-            for p in range(PORTS):
-                flags = (not field(header, 16 + p, 1), field(header, 20 + p, 1), field(header, 24 + p, 1))
-                for group in range(3):
-                    if flags[group]:
-                        counts[(group, p)] = min(counts.get((group, p), 0) + 1, 65535)
+            # Groups 0 to 2 count jet frames, 3 to 5 cluster frames
+            for first_group, frame in ((0, beats), (3, cluster_beats)):
+                header = lane_of(frame[start + 16][1], 0)
+                for p in range(PORTS):
+                    flags = (not field(header, 16 + p, 1), field(header, 20 + p, 1), field(header, 24 + p, 1))
+                    for group in range(3):
+                        if flags[group]:
+                            key = (first_group + group, p)
+                            counts[key] = min(counts.get(key, 0) + 1, 65535)
             latest.update(offsets.get(start, {}))
         if word < 0x40:
             want = latest.get((word - 0x20) // 4, 0)
@@ -362,8 +502,8 @@ def check_counters(tally, clocks, resets, reads, writes, beats, updates, offsets
         tally.pending.append((setup, want))
 
 
-def check_apb(tally, clocks, resets, inputs, reads, writes, responses, beats, updates):
-    """Every access answered once, PSLVERR, ID, CTRL, DELAY, and STATUS from the header of the last frame."""
+def check_apb(tally, clocks, resets, inputs, reads, writes, responses, beats, cluster_beats, updates):
+    """Every access answered once, PSLVERR, ID, CTRL, DELAY, and both status registers from the last headers."""
     accesses = sorted([(t, "R", addr) for t, addr in reads] + [(t, "W", addr) for t, addr, _, _ in writes])
     answered = set()
     counted = dict(tally.pending)
@@ -393,15 +533,20 @@ def check_apb(tally, clocks, resets, inputs, reads, writes, responses, beats, up
             tally.differ(f"APB read in clock {setup}", f"counter or OFFSET at {word:04x} is {value}, rebuilt {counted[setup]}")
         if addr & 0xFFFC == 0x0000 and (value, record[2]) != (ID_VALUE, "0"):
             tally.differ(f"APB read in clock {setup}", f"ID is {value:08x}")
-        if addr & 0xFFFC == 0x0008:
+        if word in (0x0008, 0x000C):
             since = [s for s in updates if s + 16 <= setup - 1]
             want = 0
             if since and not any(c in resets for c in range(since[-1] + 16, setup)):
-                header = lane_of(beats[since[-1] + 16][1], 0)
-                want = 1 << 31 | field(header, 0, 12) << 16 | field(header, 16, 16)
+                if word == 0x0008:
+                    header = lane_of(beats[since[-1] + 16][1], 0)
+                    want = 1 << 31 | field(header, 0, 12) << 16 | field(header, 16, 16)
+                else:
+                    header = lane_of(cluster_beats[since[-1] + 16][1], 0)
+                    want = 1 << 31 | field(header, 16, 12)
             if value != want:
-                tally.differ(f"APB read in clock {setup}", f"STATUS is {value:08x}, rebuilt {want:08x}")
-        tally.register_reads += word in (0x00, 0x04, 0x08, 0x10, 0x14, 0x18, 0x1C) or refused
+                name = "STATUS" if word == 0x0008 else "CLU_STATUS"
+                tally.differ(f"APB read in clock {setup}", f"{name} is {value:08x}, rebuilt {want:08x}")
+        tally.register_reads += word in (0x00, 0x04, 0x08, 0x0C, 0x10, 0x14, 0x18, 0x1C) or refused
     for clock in sorted(set(responses) - answered):
         tally.differ(f"clock {clock}", "APB response without an access")
 
@@ -412,10 +557,17 @@ def main():
     parser.add_argument("expected")
     args = parser.parse_args()
 
-    clocks, resets, pins, writes, reads = load_events(args.events)
-    beats, starts, responses = load_expected(args.expected)
-    inputs = Inputs(resets, pins, writes)
+    clocks, resets, pins, cluster_pins, writes, reads = load_events(args.events)
+    beats, cluster_beats, starts, responses = load_expected(args.expected)
+    inputs = Inputs(resets, pins, cluster_pins, writes)
     tally = Tally()
+
+    # Cluster beats in exactly the clocks of the jet beats
+    for clock in sorted(set(beats) ^ set(cluster_beats))[:MAX_REPORTS]:
+        tally.differ(f"clock {clock}", "an OUT record without a CLU record, or the reverse")
+    for clock in sorted(set(beats) & set(cluster_beats)):
+        if beats[clock][0] != cluster_beats[clock][0]:
+            tally.differ(f"clock {clock}", "m_clu_first differs from m_out_first")
 
     # Slot starts against the frames of the expected file
     walked, offsets = slot_starts(clocks, inputs)
@@ -435,11 +587,13 @@ def main():
         while length < 12 and clock + length < clocks and (clock + length - 1) not in resets:
             length += 1
         shown = []
+        clu_shown = []
         for b in range(length):
-            if clock + b not in beats:
-                tally.differ(f"frame at clock {clock}", f"beat {b} is missing")
+            if clock + b not in beats or clock + b not in cluster_beats:
+                tally.differ(f"frame at clock {clock}", f"jet or cluster beat {b} is missing")
                 break
             shown.append(beats[clock + b])
+            clu_shown.append(cluster_beats[clock + b])
             used.add(clock + b)
         for extra in range(len(shown), 12):
             if clock + extra in beats and not beats[clock + extra][0]:
@@ -447,32 +601,34 @@ def main():
                 used.add(clock + extra)
 
         # Identical slots are checked once, the frame comparison still runs every time
-        key = tuple(tuple(inputs.word(p, start + b) for b in range(12)) for p in range(PORTS))
-        if key in cache and cache[key][0] == tuple(shown):
-            tally.frames += 1
-            tally.beats += len(shown)
-            tally.entries += cache[key][1]
-            tally.sorted_lists += cache[key][2]
-            tally.disordered_lists += cache[key][3]
-            tally.sums += 21
+        key = tuple(tuple(inputs.word(p, start + b, cluster) for b in range(12))
+                    for cluster in (False, True) for p in range(PORTS))
+        seen = (tuple(shown), tuple(clu_shown))
+        if key in cache and cache[key][0] == seen:
+            for name, step in cache[key][1].items():
+                setattr(tally, name, getattr(tally, name) + step)
             continue
-        before = (len(tally.differences), tally.entries, tally.sorted_lists, tally.disordered_lists)
-        check_frame(tally, inputs, shown, start)
-        if len(tally.differences) == before[0]:
-            cache[key] = (tuple(shown), tally.entries - before[1], tally.sorted_lists - before[2],
-                          tally.disordered_lists - before[3])
+        before = {name: getattr(tally, name) for name in COUNTED}
+        errors = len(tally.differences)
+        check_frame(tally, inputs, shown, clu_shown, start)
+        if len(tally.differences) == errors:
+            cache[key] = (seen, {name: getattr(tally, name) - before[name] for name in COUNTED})
 
     for clock in sorted(set(beats) - used):
         tally.differ(f"clock {clock}", "OUT record outside any merged frame")
     updates = [s for s in walked if s + 16 in beats and not any(c in resets for c in range(s, s + 17))]
-    check_counters(tally, clocks, resets, reads, writes, beats, updates, offsets)
-    check_apb(tally, clocks, resets, inputs, reads, writes, responses, beats, updates)
+    check_counters(tally, clocks, resets, reads, writes, beats, cluster_beats, updates, offsets)
+    check_apb(tally, clocks, resets, inputs, reads, writes, responses, beats, cluster_beats, updates)
 
     print(f"sfm_check: {tally.frames} frames checked, {tally.beats} beats, {tally.entries} list entries, "
           f"{tally.sorted_lists} lists by plain sort, {tally.disordered_lists} out-of-order lists by membership, "
           f"{tally.sums} sums and vectors, {len(walked)} slot starts, "
           f"{tally.register_reads} ID, CTRL, STATUS, DELAY and refused reads, {tally.counter_reads} counter and OFFSET reads, "
           f"{len(tally.differences)} differences", flush=True)
+    print(f"sfm_check: {tally.clu_frames} cluster frames checked, {tally.clu_beats} beats, "
+          f"{tally.clu_entries} cluster entries, "
+          f"{tally.clu_sorted_lists} cluster lists by plain sort, {tally.clu_disordered_lists} out-of-order cluster "
+          f"lists by membership", flush=True)
     if not starts:
         fail("the expected file holds no merged frame")
     if tally.differences:

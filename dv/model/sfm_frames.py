@@ -25,6 +25,9 @@ MHT_MIN = -(1 << 32)
 MHT_MAX = (1 << 32) - 1
 MHT_MASK = (1 << 33) - 1
 ROWS = 40
+CLU_LISTS = 2
+CLU_COUNTS = 4
+CLU_ET_MAX = (1 << 13) - 1
 
 
 # Beats and lanes
@@ -112,6 +115,45 @@ class InstanceFrame:
         return beats
 
 
+# Instance cluster words
+
+def cluster_word(et, eta, phi, isolated=0, sat=0, suspect=0, valid=1):
+    return (et & CLU_ET_MAX) | (eta & 63) << 13 | (phi & 31) << 19 | isolated << 24 | sat << 25 | \
+        suspect << 26 | valid << 27
+
+
+def cluster_order(word):
+    """Sort key of an instance cluster word, best first."""
+    return (-(word & CLU_ET_MAX), (word >> 13) & 63, (word >> 19) & 31)
+
+
+class ClusterFrame:
+    """Fields of one instance cluster frame: e/γ list 0, τ list 1."""
+
+    def __init__(self, xnum=0):
+        self.xnum = xnum
+        self.missing = 0
+        self.mismatch = 0
+        self.badcrc = 0
+        self.counts = [0] * CLU_COUNTS
+        self.lists = [[] for _ in range(CLU_LISTS)]
+        self.crc_flip = 0
+
+    def beats(self):
+        lanes = [[0] * LANES for _ in range(BEATS)]
+        lanes[0] = [self.xnum & XNUM_MASK, self.missing, self.mismatch, self.badcrc]
+        lanes[1][0] = sum((count & COUNT_MAX) << (8 * k) for k, count in enumerate(self.counts))
+        beats = beats_from_lanes(lanes)
+        for kind in range(CLU_LISTS):
+            for index, word in enumerate(self.lists[kind][:LIST_LEN]):
+                beat, shift = entry_place(kind, index)
+                beats[beat] |= word << shift
+
+        # Add the CRC, flipped on request to make a bad frame
+        beats[11] = (frame_crc(beats) ^ self.crc_flip) & CRC_MASK
+        return beats
+
+
 # Event files
 
 class Events:
@@ -119,6 +161,7 @@ class Events:
         self.clocks = 0
         self.resets = []
         self.pins = [dict() for _ in range(PORTS)]
+        self.cluster_pins = [dict() for _ in range(PORTS)]
         self.apb = []
 
 
@@ -131,11 +174,12 @@ def read_events(path):
                 continue
             try:
                 kind = words[0]
-                if kind == "WORD" and len(words) == 6 and len(words[5]) == 64:
+                if kind in ("WORD", "CWORD") and len(words) == 6 and len(words[5]) == 64:
                     clock, port, valid, first = (int(w) for w in words[1:5])
                     if not 0 <= port < PORTS or valid not in (0, 1) or first not in (0, 1):
                         raise ValueError
-                    events.pins[port][clock] = (valid, first, int(words[5], 16))
+                    pins = events.pins if kind == "WORD" else events.cluster_pins
+                    pins[port][clock] = (valid, first, int(words[5], 16))
                 elif kind == "APB" and len(words) == 4 and words[2] == "R":
                     events.apb.append((int(words[1]), "R", int(words[3], 16), 0, 0))
                 elif kind == "APB" and len(words) == 6 and words[2] == "W":

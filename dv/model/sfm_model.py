@@ -9,27 +9,35 @@ import zlib
 from bisect import bisect_left, bisect_right
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from sfm_frames import (BEATS, CRC_MASK, HALO_MASK, LIST_LEN, PORTS, SIZES,  # noqa: E402
-                        THRESHOLDS, XNUM_MASK, Resets, column_flags, entry_place, frame_bytes, lane, read_events,
-                        signed)
+from sfm_frames import (BEATS, CLU_COUNTS, CLU_ET_MAX, CLU_LISTS, CRC_MASK, HALO_MASK, LIST_LEN,  # noqa: E402
+                        PORTS, SIZES, THRESHOLDS, XNUM_MASK, Resets, column_flags, entry_place, frame_bytes, lane,
+                        read_events, signed)
 
 LATENCY = 16
 SLOT = 12
-ID_VALUE = 0x53464D01
+ID_VALUE = 0x53464D02
 COUNT_LIMIT = 0xFFFF
 ETSUM_FIELD = (1 << 21) - 1
 MHT_WIDTH = 33
 MHT_OUT_MASK = (1 << 26) - 1
 EMPTY = (0, 0)
+CORE_FLAGS = 0xFFFF
+EM_CORE_SHIFT = 6
+HAD_CORE_SHIFT = 38
+CLU_HAD_BEAT = 6
 
 ADDR_ID = 0x00
 ADDR_CTRL = 0x04
 ADDR_STATUS = 0x08
+ADDR_CLU_STATUS = 0x0C
 ADDR_DELAY = 0x10
 ADDR_OFFSET = 0x20
 ADDR_ABSENT = 0x40
 ADDR_EXCL = 0x50
 ADDR_BAD = 0x60
+ADDR_CLU_ABSENT = 0x70
+ADDR_CLU_EXCL = 0x80
+ADDR_CLU_BAD = 0x90
 
 # Order of register updates that share one clock edge
 EDGE_CLEAR, EDGE_SLOT, EDGE_RESET = 0, 1, 2
@@ -64,6 +72,21 @@ def convert(word, port, bad):
     return key, merged
 
 
+def convert_cluster(word, port, bad):
+    if not (word >> 27) & 1:
+        return EMPTY
+    et = word & CLU_ET_MAX
+    eta = (word >> 13) & 63
+    phi = (word >> 19) & 31
+    isolated = (word >> 24) & 1
+    sat = (word >> 25) & 1
+    suspect = ((word >> 26) & 1) | bad
+    phig = 16 * port + ((phi - 6) % 16)
+    key = 1 << 25 | et << 12 | (63 - eta) << 6 | (63 - phig)
+    merged = et | eta << 13 | phig << 19 | isolated << 25 | sat << 26 | suspect << 27 | 1 << 28
+    return key, merged
+
+
 def round_even(value):
     quotient = value >> 10
     rest = value - (quotient << 10)
@@ -75,11 +98,12 @@ def round_even(value):
 # Slot content to merged frame
 
 class SlotResult:
-    __slots__ = ("beats", "present", "excluded", "bad", "halo", "xnum")
+    __slots__ = ("beats", "present", "excluded", "bad", "halo", "xnum", "clu_beats", "clu_present",
+                 "clu_excluded", "clu_bad")
 
 
-def merge_slot(ports):
-    """Merged frame and status of a slot; ports[p] is None or 12 (valid, data) beats."""
+def merge_slot(ports, clusters):
+    """Both merged frames and the status of a slot; ports[p] and clusters[p] are None or 12 (valid, data) beats."""
     present = [words is not None for words in ports]
 
     # Vote on the crossing number
@@ -170,7 +194,73 @@ def merge_slot(ports):
 
     out[11] = zlib.crc32(frame_bytes(out[:11]))
     result.beats = out
+    merge_clusters(result, included, clusters)
     return result
+
+
+def merge_clusters(result, jet_included, clusters):
+    """Merged cluster frame and its status, on the crossing number of the jet vote."""
+    present = [words is not None for words in clusters]
+    included = [present[p] and jet_included[p] and lane(clusters[p][0][1], 0) & XNUM_MASK == result.xnum
+                for p in range(PORTS)]
+
+    # Zero valid-low words, check frames
+    data = []
+    bad = [0] * PORTS
+    for p in range(PORTS):
+        if not included[p]:
+            data.append([0] * BEATS)
+            continue
+        beats = [value if valid else 0 for valid, value in clusters[p]]
+        data.append(beats)
+        crc = zlib.crc32(frame_bytes(beats[:11]))
+        if crc != lane(beats[11], 0) & CRC_MASK or not all(valid for valid, _ in clusters[p][1:]):
+            bad[p] = 1
+
+    result.clu_present = present
+    result.clu_excluded = [present[p] and not included[p] for p in range(PORTS)]
+    result.clu_bad = bad
+    out = [0] * BEATS
+
+    # Header and the EM and hadronic core flags
+    header = result.xnum
+    for p in range(PORTS):
+        header |= present[p] << (16 + p) | result.clu_excluded[p] << (20 + p) | bad[p] << (24 + p)
+    out[0] = header
+    for index in (1, 2, 3):
+        em = had = 0
+        for p in range(PORTS):
+            flags = lane(data[p][0], index)
+            em |= ((flags >> EM_CORE_SHIFT) & CORE_FLAGS) << (16 * p)
+            had |= ((flags >> HAD_CORE_SHIFT) & CORE_FLAGS) << (16 * p)
+        out[0] |= em << (64 * index)
+        out[CLU_HAD_BEAT] |= had << (64 * index)
+
+    # Counts
+    counts = [sum((lane(data[p][1], 0) >> (8 * k)) & 0xFF for p in range(PORTS)) for k in range(CLU_COUNTS)]
+    out[1] = sum(count << (10 * k) for k, count in enumerate(counts))
+
+    # Lists
+    for kind in range(CLU_LISTS):
+        lists = []
+        disorder = False
+        for p in range(PORTS):
+            entries = []
+            for index in range(LIST_LEN):
+                beat, shift = entry_place(kind, index)
+                entries.append(convert_cluster((data[p][beat] >> shift) & 0xFFFFFFFF, p, bad[p]))
+            if any(entries[k][0] < entries[k + 1][0] for k in range(LIST_LEN - 1)):
+                disorder = True
+            lists.append(entries)
+        merged = merge(merge(lists[0], lists[1]), merge(lists[2], lists[3]))
+        for index, (key, word) in enumerate(merged):
+            if disorder and key:
+                word |= 1 << 27
+            beat, shift = entry_place(kind, index)
+            out[beat] |= word << shift
+
+    out[11] = zlib.crc32(frame_bytes(out[:11]))
+    result.clu_beats = out
 
 
 # Clock-level model
@@ -189,8 +279,9 @@ class Merger:
         """Error bit and write action of an access."""
         addr &= 0xFFFC
         if kind == "R":
-            mapped = addr in (ADDR_ID, ADDR_CTRL, ADDR_STATUS) or any(
-                base <= addr < base + 16 for base in (ADDR_DELAY, ADDR_OFFSET, ADDR_ABSENT, ADDR_EXCL, ADDR_BAD))
+            mapped = addr in (ADDR_ID, ADDR_CTRL, ADDR_STATUS, ADDR_CLU_STATUS) or any(
+                base <= addr < base + 16 for base in (ADDR_DELAY, ADDR_OFFSET, ADDR_ABSENT, ADDR_EXCL, ADDR_BAD,
+                                                      ADDR_CLU_ABSENT, ADDR_CLU_EXCL, ADDR_CLU_BAD))
             return (0 if mapped else 1), None
         if addr == ADDR_CTRL:
             return 0, ("clear",) if strb & 1 and data & 1 else None
@@ -226,12 +317,13 @@ class Merger:
         index = bisect_right(self.delay_edges[port], edge) - 1
         return self.delay_changes[port][index][1] if index >= 0 else 0
 
-    def delayed(self, port, clock):
-        """Delayed word (valid, first, data) of port in clock."""
+    def delayed(self, port, clock, pins=None):
+        """Delayed word (valid, first, data) of port in clock, of the jet stream unless pins are given."""
         source = clock - self.delay(port, clock)
         if source < 0 or source <= self.resets.last_before(clock):
             return 0, 0, 0
-        return self.events.pins[port].get(source, (0, 0, 0))
+        pins = self.events.pins if pins is None else pins
+        return pins[port].get(source, (0, 0, 0))
 
     def beat0_clocks(self):
         """Clocks in which each port presents beat 0."""
@@ -283,10 +375,23 @@ class Merger:
                 ports.append(tuple(words))
             else:
                 ports.append(None)
-        key = tuple(ports)
+
+        # Cluster frames present in the slot's first clock only
+        clusters = []
+        for p in range(PORTS):
+            valid, first, _ = self.delayed(p, start, self.events.cluster_pins)
+            if valid and first:
+                words = []
+                for b in range(BEATS):
+                    valid, _, value = self.delayed(p, start + b, self.events.cluster_pins)
+                    words.append((valid, value))
+                clusters.append(tuple(words))
+            else:
+                clusters.append(None)
+        key = (tuple(ports), tuple(clusters))
         result = self.cache.get(key)
         if result is None:
-            result = merge_slot(ports)
+            result = merge_slot(ports, clusters)
             self.cache[key] = result
         else:
             self.cache_hits += 1
@@ -313,6 +418,7 @@ class Merger:
                     cut += 1
                     break
                 self.records.append((clock, 1, f"OUT {clock} {int(b == 0)} {result.beats[b]:064x}"))
+                self.records.append((clock, 2, f"CLU {clock} {int(b == 0)} {result.clu_beats[b]:064x}"))
             if not self.resets.any_in(start, start + LATENCY):
                 updates.append((start + LATENCY, EDGE_SLOT, (result, slot["offsets"])))
         self.frames = frames
@@ -326,8 +432,9 @@ class Merger:
         edges += [(last, EDGE_RESET, None) for _, last in self.resets.intervals]
         edges.sort(key=lambda item: (item[0], item[1]))
 
-        status = 0
+        status = clu_status = 0
         counters = [[0] * PORTS for _ in range(3)]
+        clu_counters = [[0] * PORTS for _ in range(3)]
         offsets = [0] * PORTS
         position = 0
         self.reads = self.writes = 0
@@ -337,11 +444,13 @@ class Merger:
                 _, what, payload = edges[position]
                 position += 1
                 if what == EDGE_RESET:
-                    status = 0
+                    status = clu_status = 0
                     counters = [[0] * PORTS for _ in range(3)]
+                    clu_counters = [[0] * PORTS for _ in range(3)]
                     offsets = [0] * PORTS
                 elif what == EDGE_CLEAR:
                     counters = [[0] * PORTS for _ in range(3)]
+                    clu_counters = [[0] * PORTS for _ in range(3)]
                     offsets = [0] * PORTS
                 else:
                     result, slot_offsets = payload
@@ -356,10 +465,20 @@ class Merger:
                         if p in slot_offsets:
                             offsets[p] = slot_offsets[p]
 
+                    # Cluster status and counters
+                    clu_status = 1 << 31
+                    for p in range(PORTS):
+                        clu_status |= result.clu_present[p] << p | result.clu_excluded[p] << (4 + p)
+                        clu_status |= result.clu_bad[p] << (8 + p)
+                        events = (not result.clu_present[p], result.clu_excluded[p], result.clu_bad[p])
+                        for group in range(3):
+                            if events[group]:
+                                clu_counters[group][p] = min(clu_counters[group][p] + 1, COUNT_LIMIT)
+
             done = setup + 2
             if kind == "W":
                 self.writes += 1
-                self.records.append((done, 2, f"APB {done} W {error}"))
+                self.records.append((done, 3, f"APB {done} W {error}"))
                 continue
             self.reads += 1
             value = 0
@@ -370,6 +489,8 @@ class Merger:
                 value = ID_VALUE
             elif addr == ADDR_STATUS:
                 value = status
+            elif addr == ADDR_CLU_STATUS:
+                value = clu_status
             elif ADDR_DELAY <= addr < ADDR_DELAY + 16:
                 value = self.delay((addr - ADDR_DELAY) // 4, setup - 1)
             elif ADDR_OFFSET <= addr < ADDR_OFFSET + 16:
@@ -377,7 +498,10 @@ class Merger:
             elif ADDR_ABSENT <= addr < ADDR_BAD + 16:
                 group, port = divmod(addr - ADDR_ABSENT, 16)
                 value = counters[group][port // 4]
-            self.records.append((done, 2, f"APB {done} R {value:08x} {error}"))
+            elif ADDR_CLU_ABSENT <= addr < ADDR_CLU_BAD + 16:
+                group, port = divmod(addr - ADDR_CLU_ABSENT, 16)
+                value = clu_counters[group][port // 4]
+            self.records.append((done, 3, f"APB {done} R {value:08x} {error}"))
 
     def write(self, path):
         with open(path, "w") as handle:
@@ -397,7 +521,8 @@ def main():
     merger = Merger(events)
     merger.run()
     merger.write(args.expected)
-    print(f"sfm_model: {len(merger.slots)} slots, {merger.frames} frames sent, {merger.cut} cut by reset, "
+    print(f"sfm_model: {len(merger.slots)} slots, {merger.frames} jet and cluster frame pairs sent, "
+          f"{merger.cut} cut by reset, "
           f"{merger.reads} APB reads, {merger.writes} APB writes, {len(merger.cache)} distinct slots, "
           f"{events.clocks} clocks, {time.time() - began:.1f} s")
 
