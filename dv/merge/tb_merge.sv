@@ -14,9 +14,15 @@ module tb_merge;
   logic [1023:0] s_in_data;
   logic [3:0] s_in_valid;
   logic [3:0] s_in_first;
+  logic [1023:0] s_clu_data;
+  logic [3:0] s_clu_valid;
+  logic [3:0] s_clu_first;
   logic [255:0] m_out_data;
   logic m_out_valid;
   logic m_out_first;
+  logic [255:0] m_clu_data;
+  logic m_clu_valid;
+  logic m_clu_first;
   logic s_apb_psel;
   logic s_apb_penable;
   logic s_apb_pwrite;
@@ -36,9 +42,15 @@ module tb_merge;
       .s_in_data    (s_in_data),
       .s_in_valid   (s_in_valid),
       .s_in_first   (s_in_first),
+      .s_clu_data   (s_clu_data),
+      .s_clu_valid  (s_clu_valid),
+      .s_clu_first  (s_clu_first),
       .m_out_data   (m_out_data),
       .m_out_valid  (m_out_valid),
       .m_out_first  (m_out_first),
+      .m_clu_data   (m_clu_data),
+      .m_clu_valid  (m_clu_valid),
+      .m_clu_first  (m_clu_first),
       .s_apb_psel   (s_apb_psel),
       .s_apb_penable(s_apb_penable),
       .s_apb_pwrite (s_apb_pwrite),
@@ -52,10 +64,13 @@ module tb_merge;
   );
 
   tb_merge_port_driver u_ports (
-      .clk       (clk),
-      .s_in_data (s_in_data),
-      .s_in_valid(s_in_valid),
-      .s_in_first(s_in_first)
+      .clk        (clk),
+      .s_in_data  (s_in_data),
+      .s_in_valid (s_in_valid),
+      .s_in_first (s_in_first),
+      .s_clu_data (s_clu_data),
+      .s_clu_valid(s_clu_valid),
+      .s_clu_first(s_clu_first)
   );
 
   tb_merge_apb_driver u_apb (
@@ -77,6 +92,9 @@ module tb_merge;
       .m_out_data   (m_out_data),
       .m_out_valid  (m_out_valid),
       .m_out_first  (m_out_first),
+      .m_clu_data   (m_clu_data),
+      .m_clu_valid  (m_clu_valid),
+      .m_clu_first  (m_clu_first),
       .s_apb_psel   (s_apb_psel),
       .s_apb_penable(s_apb_penable),
       .s_apb_pwrite (s_apb_pwrite),
@@ -100,6 +118,7 @@ module tb_merge;
   int unsigned errors = 0;
   int unsigned clocks = 0;
   int unsigned word_lines = 0;
+  int unsigned cluster_word_lines = 0;
   int unsigned apb_lines = 0;
   int unsigned reset_start[$];
   int unsigned reset_end[$];
@@ -146,6 +165,10 @@ module tb_merge;
         word_lines++;
         continue;
       end
+      if (line.getc(0) == "C" && line.getc(1) == "W") begin
+        cluster_word_lines++;
+        continue;
+      end
       if (line.getc(0) == "#" || is_blank(line))
         continue;
       keyword = "";
@@ -181,8 +204,8 @@ module tb_merge;
       fail($sformatf("%s: no CLOCKS record", path));
     if (reset_start.size() == 0 || reset_start[0] != 0)
       fail($sformatf("%s: the first reset does not start in clock 0", path));
-    $display("tb: events %s: %0d clocks, %0d resets, %0d WORD and %0d APB records", path,
-             clocks, reset_start.size(), word_lines, apb_lines);
+    $display("tb: events %s: %0d clocks, %0d resets, %0d WORD, %0d CWORD and %0d APB records",
+             path, clocks, reset_start.size(), word_lines, cluster_word_lines, apb_lines);
   endtask
 
   // Give the level of rst_n in a clock, asked in rising order
@@ -228,9 +251,10 @@ module tb_merge;
       @(posedge clk);
       rst_n <= reset_level(clock + 1);
       if (u_monitor.frames_seen >= next_progress) begin
-        $display("tb: clock %0d: %0d frames, %0d beats and %0d responses matched, %0d errors, %0d assertion failures",
-                 clock, u_monitor.frames_seen, u_monitor.out_matched, u_monitor.apb_matched,
-                 u_monitor.errors + u_apb.errors + u_ports.errors + errors, sfj_chk_pkg::failures);
+        $display("tb: clock %0d: %0d frames, %0d beats, %0d cluster beats and %0d responses matched, %0d errors, %0d assertion failures",
+                 clock, u_monitor.frames_seen, u_monitor.out_matched, u_monitor.clu_matched,
+                 u_monitor.apb_matched, u_monitor.errors + u_apb.errors + u_ports.errors + errors,
+                 sfj_chk_pkg::failures);
         next_progress += progress_frames;
       end
       if (u_monitor.errors + u_apb.errors + u_ports.errors + errors + sfj_chk_pkg::failures >=
@@ -249,6 +273,9 @@ module tb_merge;
     if (u_ports.records_read != word_lines)
       fail($sformatf("%0d WORD lines counted but %0d read as records", word_lines,
                      u_ports.records_read));
+    if (u_ports.cluster_records_read != cluster_word_lines)
+      fail($sformatf("%0d CWORD lines counted but %0d read as records", cluster_word_lines,
+                     u_ports.cluster_records_read));
     total_errors = errors + u_ports.errors + u_apb.errors + u_monitor.errors;
 
     // Take the failed assertions of the bound checkers
@@ -259,11 +286,11 @@ module tb_merge;
     end else begin
       // Use a string, because Verilator pads a ternary of literals with spaces
       stop_note = stopped ? ", stopped early" : "";
-      $display("tb: summary: %0d errors (events %0d, ports %0d, APB %0d, monitor %0d), %0d assertion failures%s; OUT %0d of %0d, APB %0d of %0d, LAT %0d of %0d matched",
+      $display("tb: summary: %0d errors (events %0d, ports %0d, APB %0d, monitor %0d), %0d assertion failures%s; OUT %0d of %0d, CLU %0d of %0d, APB %0d of %0d, LAT %0d of %0d matched",
                total_errors, errors, u_ports.errors, u_apb.errors, u_monitor.errors, failures,
-               stop_note, u_monitor.out_matched, u_monitor.out_listed,
-               u_monitor.apb_matched, u_monitor.apb_listed, u_monitor.lat_matched,
-               u_monitor.lat_listed);
+               stop_note, u_monitor.out_matched, u_monitor.out_listed, u_monitor.clu_matched,
+               u_monitor.clu_listed, u_monitor.apb_matched, u_monitor.apb_listed,
+               u_monitor.lat_matched, u_monitor.lat_listed);
       $error("TEST FAILED %s: %0d errors, %0d assertion failures", test_name, total_errors,
              failures);
     end

@@ -6,6 +6,9 @@ module tb_merge_monitor (
     input logic [255:0] m_out_data,
     input logic         m_out_valid,
     input logic         m_out_first,
+    input logic [255:0] m_clu_data,
+    input logic         m_clu_valid,
+    input logic         m_clu_first,
     input logic         s_apb_psel,
     input logic         s_apb_penable,
     input logic         s_apb_pwrite,
@@ -31,6 +34,16 @@ module tb_merge_monitor (
   bit out_started = 0;
   int unsigned out_listed = 0;
   int unsigned out_read = 0;
+  int clu_file = 0;
+  int clu_line = 0;
+  bit clu_pending = 0;
+  int unsigned clu_clock;
+  bit clu_first;
+  bit [255:0] clu_data;
+  int unsigned clu_last_clock;
+  bit clu_started = 0;
+  int unsigned clu_listed = 0;
+  int unsigned clu_read = 0;
   int unsigned apb_clock[$];
   bit apb_write[$];
   bit [31:0] apb_data[$];
@@ -50,18 +63,26 @@ module tb_merge_monitor (
   bit [31:0] crc;
   bit [31:0] crc_table[256];
   bit [255:0] allowed_bits[BEATS];
+  bit in_cluster_frame = 0;
+  int cluster_beat = 0;
+  bit [31:0] cluster_crc;
+  bit [255:0] cluster_allowed_bits[BEATS];
 
   // Results
   int unsigned errors = 0;
   int unsigned printed = 0;
   int unsigned clocks_checked = 0;
   int unsigned out_matched = 0;
+  int unsigned clu_matched = 0;
   int unsigned apb_matched = 0;
   int unsigned lat_matched = 0;
   int unsigned lat_cut = 0;
   int unsigned frames_seen = 0;
   int unsigned frames_whole = 0;
   int unsigned frames_cut = 0;
+  int unsigned cluster_frames_seen = 0;
+  int unsigned cluster_frames_whole = 0;
+  int unsigned cluster_frames_cut = 0;
   int unsigned reads_seen = 0;
   int unsigned writes_seen = 0;
   int unsigned slave_errors_seen = 0;
@@ -76,7 +97,7 @@ module tb_merge_monitor (
     end
   endtask
 
-  // Build the CRC-32 byte table and the bits that each merged beat may set
+  // Build the CRC-32 byte table and the bits that each merged beat of both frames may set
   initial begin
     bit [31:0] value;
     for (int index = 0; index < 256; index++) begin
@@ -99,6 +120,17 @@ module tb_merge_monitor (
         if (index % 2 == 0 || word < 4)
           allowed_bits[index][32*word+:32] = 32'h1FFF_FFFF;
     allowed_bits[11][31:0] = 32'hFFFF_FFFF;
+
+    for (int index = 0; index < BEATS; index++)
+      cluster_allowed_bits[index] = '0;
+    cluster_allowed_bits[0] = {{192{1'b1}}, 32'd0, 32'h0FFF_0FFF};
+    cluster_allowed_bits[1][39:0] = '1;
+    for (int index = 2; index <= 5; index++)
+      for (int word = 0; word < 8; word++)
+        if (index % 2 == 0 || word < 4)
+          cluster_allowed_bits[index][32*word+:32] = 32'h1FFF_FFFF;
+    cluster_allowed_bits[6] = {{192{1'b1}}, 64'd0};
+    cluster_allowed_bits[11][31:0] = 32'hFFFF_FFFF;
   end
 
   // Load from +merge_expected=FILE or +test_dir=DIR unless a bench called load first
@@ -142,7 +174,7 @@ module tb_merge_monitor (
     return 1;
   endfunction
 
-  // Read the APB and LAT records, then open the OUT records as a stream
+  // Read the APB and LAT records, then open the OUT and CLU records as streams
   task automatic load(input string path);
     int file;
     int number;
@@ -163,6 +195,14 @@ module tb_merge_monitor (
     out_listed = 0;
     out_read = 0;
     out_line = 0;
+    if (clu_file != 0)
+      $fclose(clu_file);
+    clu_file = 0;
+    clu_pending = 0;
+    clu_started = 0;
+    clu_listed = 0;
+    clu_read = 0;
+    clu_line = 0;
     apb_clock.delete();
     apb_write.delete();
     apb_data.delete();
@@ -181,6 +221,10 @@ module tb_merge_monitor (
       number++;
       if (line.getc(0) == "O") begin
         out_listed++;
+        continue;
+      end
+      if (line.getc(0) == "C") begin
+        clu_listed++;
         continue;
       end
       if (line.getc(0) == "#" || is_blank(line))
@@ -237,8 +281,15 @@ module tb_merge_monitor (
       return;
     end
     read_out();
-    $display("tb: monitor: %s: %0d OUT, %0d APB and %0d LAT records", path, out_listed,
-             apb_listed, lat_listed);
+
+    clu_file = $fopen(path, "r");
+    if (clu_file == 0) begin
+      fail($sformatf("cannot open expected file %s a third time", path));
+      return;
+    end
+    read_clu();
+    $display("tb: monitor: %s: %0d OUT, %0d CLU, %0d APB and %0d LAT records", path, out_listed,
+             clu_listed, apb_listed, lat_listed);
   endtask
 
   // Advance the OUT stream to its next record
@@ -283,9 +334,54 @@ module tb_merge_monitor (
     out_file = 0;
   endtask
 
+  // Advance the CLU stream to its next record
+  // Every line that begins with C is taken as a CLU record, so that load and
+  // this stream count the same lines.
+  task automatic read_clu();
+    string line;
+    string keyword;
+    string data_text;
+    int count;
+    int unsigned record_clock;
+    int unsigned first_flag;
+
+    clu_pending = 0;
+    if (clu_file == 0)
+      return;
+    while ($fgets(line, clu_file) > 0) begin
+      clu_line++;
+      if (line.getc(0) != "C")
+        continue;
+      clu_read++;
+      count = $sscanf(line, "%s %d %d %s", keyword, record_clock, first_flag, data_text);
+      if (count != 4 || keyword != "CLU" || first_flag > 1 || data_text.len() != 64
+          || count_words(line) != 4) begin
+        fail($sformatf("%s:%0d: unparsed CLU record", expected_path, clu_line));
+        continue;
+      end
+      if (clu_started && record_clock <= clu_last_clock) begin
+        fail($sformatf("%s:%0d: CLU record not after the previous one", expected_path, clu_line));
+        continue;
+      end
+      if ($sscanf(data_text, "%h", clu_data) != 1) begin
+        fail($sformatf("%s:%0d: unparsed CLU data", expected_path, clu_line));
+        continue;
+      end
+      clu_clock = record_clock;
+      clu_first = first_flag[0];
+      clu_last_clock = record_clock;
+      clu_started = 1;
+      clu_pending = 1;
+      return;
+    end
+    $fclose(clu_file);
+    clu_file = 0;
+  endtask
+
   // Compare one clock against the expected records
   task automatic check_expected();
     bit listed;
+    bit clu_listed_here;
     bit good;
 
     while (out_pending && out_clock < clock) begin
@@ -294,6 +390,18 @@ module tb_merge_monitor (
       read_out();
     end
     listed = out_pending && out_clock == clock;
+    while (clu_pending && clu_clock < clock) begin
+      fail($sformatf("clock %0d: CLU record lies before the first reset and was not checked",
+                     clu_clock));
+      read_clu();
+    end
+    clu_listed_here = clu_pending && clu_clock == clock;
+
+    // Both frames leave in the same clocks, so the records must pair up
+    if (listed && !clu_listed_here)
+      fail($sformatf("clock %0d: OUT record without a CLU record of the same clock", clock));
+    if (clu_listed_here && !listed)
+      fail($sformatf("clock %0d: CLU record without an OUT record of the same clock", clock));
 
     // Check the slot starts
     while (lat_clock.size() != 0 && lat_clock[0] + LATENCY <= clock) begin
@@ -305,8 +413,14 @@ module tb_merge_monitor (
       else if (!listed || !out_first)
         fail($sformatf("clock %0d: LAT %0d has no OUT record with F = 1 in this clock", clock,
                        lat_clock[0]));
+      else if (!clu_listed_here || !clu_first)
+        fail($sformatf("clock %0d: LAT %0d has no CLU record with F = 1 in this clock", clock,
+                       lat_clock[0]));
       else if (m_out_valid !== 1'b1 || m_out_first !== 1'b1)
         fail($sformatf("clock %0d: slot of clock %0d: no beat 0 on the pins %0d clocks later",
+                       clock, lat_clock[0], LATENCY));
+      else if (m_clu_valid !== 1'b1 || m_clu_first !== 1'b1)
+        fail($sformatf("clock %0d: slot of clock %0d: no cluster beat 0 on the pins %0d clocks later",
                        clock, lat_clock[0], LATENCY));
       else
         lat_matched++;
@@ -336,6 +450,31 @@ module tb_merge_monitor (
     end else if (m_out_valid !== 1'b0 || m_out_first !== 1'b0 || m_out_data !== '0) begin
       fail($sformatf("clock %0d: no beat expected, seen m_out_valid %b, m_out_first %b, m_out_data %h",
                      clock, m_out_valid, m_out_first, m_out_data));
+    end
+
+    // Check the cluster beat
+    if (clu_listed_here) begin
+      good = 1;
+      if (m_clu_valid !== 1'b1) begin
+        fail($sformatf("clock %0d: m_clu_valid: expected 1, seen %b", clock, m_clu_valid));
+        good = 0;
+      end
+      if (m_clu_first !== clu_first) begin
+        fail($sformatf("clock %0d: m_clu_first: expected %b, seen %b", clock, clu_first,
+                       m_clu_first));
+        good = 0;
+      end
+      if (m_clu_data !== clu_data) begin
+        fail($sformatf("clock %0d: m_clu_data: expected %h, seen %h", clock, clu_data,
+                       m_clu_data));
+        good = 0;
+      end
+      if (good)
+        clu_matched++;
+      read_clu();
+    end else if (m_clu_valid !== 1'b0 || m_clu_first !== 1'b0 || m_clu_data !== '0) begin
+      fail($sformatf("clock %0d: no cluster beat expected, seen m_clu_valid %b, m_clu_first %b, m_clu_data %h",
+                     clock, m_clu_valid, m_clu_first, m_clu_data));
     end
 
     // Check the register response
@@ -445,12 +584,72 @@ module tb_merge_monitor (
     beat++;
   endtask
 
+  // Check the cluster frame rules that need no expected file
+  task automatic check_cluster_frame();
+    bit [255:0] data;
+
+    if (m_clu_valid !== m_out_valid || m_clu_first !== m_out_first)
+      fail($sformatf("clock %0d: m_clu_valid %b and m_clu_first %b differ from m_out_valid %b and m_out_first %b",
+                     clock, m_clu_valid, m_clu_first, m_out_valid, m_out_first));
+    if (m_clu_first === 1'b1 && m_clu_valid !== 1'b1)
+      fail($sformatf("clock %0d: m_clu_first high without m_clu_valid", clock));
+
+    if (m_clu_valid !== 1'b1) begin
+      if (m_clu_data !== '0)
+        fail($sformatf("clock %0d: m_clu_data is not zero while m_clu_valid is low", clock));
+      if (in_cluster_frame) begin
+        if (reset_seen && last_reset_clock == clock - 1)
+          cluster_frames_cut++;
+        else
+          fail($sformatf("clock %0d: cluster frame ends after %0d beats", clock, cluster_beat));
+        in_cluster_frame = 0;
+      end
+      return;
+    end
+
+    // Follow the beats of a cluster frame
+    if (m_clu_first === 1'b1) begin
+      if (in_cluster_frame)
+        fail($sformatf("clock %0d: cluster beat 0 after only %0d beats of a frame", clock,
+                       cluster_beat));
+      in_cluster_frame = 1;
+      cluster_beat = 0;
+      cluster_crc = 32'hFFFF_FFFF;
+      cluster_frames_seen++;
+    end else if (!in_cluster_frame) begin
+      fail($sformatf("clock %0d: m_clu_valid high outside a frame", clock));
+      return;
+    end
+
+    data = m_clu_data;
+    if ((data & ~cluster_allowed_bits[cluster_beat]) != '0)
+      fail($sformatf("clock %0d: cluster beat %0d sets unused bits %h", clock, cluster_beat,
+                     data & ~cluster_allowed_bits[cluster_beat]));
+    if (cluster_beat >= 2 && cluster_beat <= 5)
+      for (int word = 0; word < 8; word++)
+        if (!data[32*word+28] && data[32*word+:32] != 0)
+          fail($sformatf("clock %0d: cluster beat %0d: empty cluster word %0d is not zero", clock,
+                         cluster_beat, word));
+    if (cluster_beat < BEATS - 1) begin
+      for (int index = 0; index < 32; index++)
+        cluster_crc = crc_table[cluster_crc[7:0] ^ data[8*index+:8]] ^ (cluster_crc >> 8);
+    end else begin
+      if (data[31:0] != ~cluster_crc)
+        fail($sformatf("clock %0d: cluster frame CRC %h, computed %h", clock, data[31:0],
+                       ~cluster_crc));
+      cluster_frames_whole++;
+      in_cluster_frame = 0;
+    end
+    cluster_beat++;
+  endtask
+
   // Sample the outputs of clock t at rising edge t
   always @(posedge clk) begin
     if (reset_seen) begin
       clocks_checked++;
       check_expected();
       check_frame();
+      check_cluster_frame();
       if (s_apb_pready === 1'b1 && s_apb_psel === 1'b1 && s_apb_penable === 1'b1) begin
         if (s_apb_pwrite === 1'b1)
           writes_seen++;
@@ -468,6 +667,7 @@ module tb_merge_monitor (
   // Check that every record was consumed and something matched
   task automatic finish();
     int unsigned out_left = 0;
+    int unsigned clu_left = 0;
 
     if (!loaded)
       fail("no expected file was loaded (+test_dir or +merge_expected)");
@@ -481,6 +681,16 @@ module tb_merge_monitor (
     if (out_left != 0)
       fail($sformatf("%0d OUT records lie at or after clock %0d and were not checked", out_left,
                      clock));
+    while (clu_pending) begin
+      clu_left++;
+      read_clu();
+    end
+    if (clu_read != clu_listed)
+      fail($sformatf("%s: %0d CLU lines counted but %0d read as records", expected_path,
+                     clu_listed, clu_read));
+    if (clu_left != 0)
+      fail($sformatf("%0d CLU records lie at or after clock %0d and were not checked", clu_left,
+                     clock));
     if (apb_clock.size() != 0)
       fail($sformatf("%0d APB records from clock %0d on were not checked", apb_clock.size(),
                      apb_clock[0]));
@@ -489,12 +699,18 @@ module tb_merge_monitor (
                      lat_clock[0]));
     if (out_matched == 0)
       fail("no OUT record matched, so the run checked no merged frame");
-    $display("tb: monitor: %0d clocks checked, OUT %0d of %0d matched, APB %0d of %0d matched, LAT %0d of %0d matched (%0d cut by reset)",
-             clocks_checked, out_matched, out_listed, apb_matched, apb_listed, lat_matched,
-             lat_listed, lat_cut);
-    $display("tb: monitor: %0d frames seen, %0d whole, %0d cut by reset; %0d reads, %0d writes, %0d with PSLVERR; %0d errors",
-             frames_seen, frames_whole, frames_cut, reads_seen, writes_seen, slave_errors_seen,
-             errors);
+    if (out_listed != 0 && clu_listed == 0)
+      fail("the expected file has OUT records but no CLU record, so no merged cluster frame can be checked");
+    if (clu_matched == 0)
+      fail("no CLU record matched, so the run checked no merged cluster frame");
+    $display("tb: monitor: %0d clocks checked, OUT %0d of %0d matched, CLU %0d of %0d matched, APB %0d of %0d matched, LAT %0d of %0d matched (%0d cut by reset)",
+             clocks_checked, out_matched, out_listed, clu_matched, clu_listed, apb_matched,
+             apb_listed, lat_matched, lat_listed, lat_cut);
+    $display("tb: monitor: %0d frames seen, %0d whole, %0d cut by reset; %0d cluster frames seen, %0d whole, %0d cut by reset",
+             frames_seen, frames_whole, frames_cut, cluster_frames_seen, cluster_frames_whole,
+             cluster_frames_cut);
+    $display("tb: monitor: %0d reads, %0d writes, %0d with PSLVERR; %0d errors", reads_seen,
+             writes_seen, slave_errors_seen, errors);
   endtask
 
 endmodule

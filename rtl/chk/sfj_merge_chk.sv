@@ -6,6 +6,8 @@ package sfj_merge_chk_pkg;
   localparam int KEY_W = `SFM_KEY_W;
   localparam int LIST = `SFM_LIST;
   localparam int JET_W = `SFM_JET_W;
+  localparam int BEAT_W = `SFM_BEAT_W;
+  localparam int CLU_KEY_W = 1 + `SFM_CLU_ET_W + `SFM_ETA_W + `SFM_PHI_W;
 
   // Key of an instance jet word on port p
   function automatic logic [KEY_W-1:0] port_key(input logic [JET_W-1:0] word,
@@ -57,6 +59,94 @@ package sfj_merge_chk_pkg;
     merged_empty_zero = 1'b1;
     for (int i = 0; i < LIST; i++) begin
       if (!words[i*JET_W+`SFM_JET_VALID] && words[i*JET_W+:JET_W] != '0) merged_empty_zero = 1'b0;
+    end
+  endfunction
+
+  // Key of an instance cluster word on port p
+  function automatic logic [CLU_KEY_W-1:0] port_clu_key(input logic [JET_W-1:0] word,
+                                                        input logic [1:0] port);
+    logic [3:0] column;
+    logic [5:0] global_column;
+    column = 4'(word[`SFM_IN_CLU_PHI] - 5'd6);
+    global_column = {port, column};
+    if (!word[`SFM_IN_CLU_VALID]) port_clu_key = '0;
+    else
+      port_clu_key = {
+        1'b1, word[`SFM_IN_CLU_ET], 6'd63 - word[`SFM_IN_CLU_ETA], 6'd63 - global_column
+      };
+  endfunction
+
+  function automatic logic port_clu_list_in_order(input logic [LIST*JET_W-1:0] words,
+                                                  input logic [1:0] port);
+    logic [CLU_KEY_W-1:0] previous;
+    logic [CLU_KEY_W-1:0] current;
+    port_clu_list_in_order = 1'b1;
+    previous = '0;
+    for (int i = 0; i < LIST; i++) begin
+      current = port_clu_key(words[i*JET_W+:JET_W], port);
+      if (i > 0 && current > previous) port_clu_list_in_order = 1'b0;
+      previous = current;
+    end
+  endfunction
+
+  // Key of a merged cluster word
+  function automatic logic [CLU_KEY_W-1:0] merged_clu_key(input logic [JET_W-1:0] word);
+    if (!word[`SFM_CLU_VALID]) merged_clu_key = '0;
+    else
+      merged_clu_key = {
+        1'b1, word[`SFM_CLU_ET], 6'd63 - word[`SFM_CLU_ETA], 6'd63 - word[`SFM_CLU_PHI]
+      };
+  endfunction
+
+  function automatic logic merged_clu_list_in_order(input logic [LIST*JET_W-1:0] words);
+    logic [CLU_KEY_W-1:0] previous;
+    logic [CLU_KEY_W-1:0] current;
+    merged_clu_list_in_order = 1'b1;
+    previous = '0;
+    for (int i = 0; i < LIST; i++) begin
+      current = merged_clu_key(words[i*JET_W+:JET_W]);
+      if (i > 0 && current > previous) merged_clu_list_in_order = 1'b0;
+      previous = current;
+    end
+  endfunction
+
+  // Merged cluster list with every valid entry suspect
+  function automatic logic merged_clu_list_flagged(input logic [LIST*JET_W-1:0] words);
+    merged_clu_list_flagged = 1'b1;
+    for (int i = 0; i < LIST; i++) begin
+      if (words[i*JET_W+`SFM_CLU_VALID] && !words[i*JET_W+`SFM_CLU_SUSPECT])
+        merged_clu_list_flagged = 1'b0;
+    end
+  endfunction
+
+  function automatic logic merged_clu_empty_zero(input logic [LIST*JET_W-1:0] words);
+    merged_clu_empty_zero = 1'b1;
+    for (int i = 0; i < LIST; i++) begin
+      if (!words[i*JET_W+`SFM_CLU_VALID] && words[i*JET_W+:JET_W] != '0)
+        merged_clu_empty_zero = 1'b0;
+    end
+  endfunction
+
+  // Bits that beat b of the merged cluster frame may set
+  function automatic logic [BEAT_W-1:0] clu_used_bits(input logic [3:0] beat);
+    clu_used_bits = '0;
+    case (beat)
+      4'd0: clu_used_bits = {{192{1'b1}}, 32'd0, 32'h0FFF_0FFF};
+      4'd1: clu_used_bits[39:0] = '1;
+      4'd2, 4'd4: for (int w = 0; w < 8; w++) clu_used_bits[32*w+:32] = 32'h1FFF_FFFF;
+      4'd3, 4'd5: for (int w = 0; w < 4; w++) clu_used_bits[32*w+:32] = 32'h1FFF_FFFF;
+      4'd6: clu_used_bits = {{192{1'b1}}, 64'd0};
+      4'd11: clu_used_bits[31:0] = '1;
+      default: clu_used_bits = '0;
+    endcase
+  endfunction
+
+  // CRC-32 of one beat, bytes from the least significant, each from bit 0
+  function automatic logic [31:0] crc_beat(input logic [31:0] crc, input logic [BEAT_W-1:0] beat);
+    crc_beat = crc;
+    for (int i = 0; i < BEAT_W; i++) begin
+      if (crc_beat[0] ^ beat[i]) crc_beat = (crc_beat >> 1) ^ `SFM_CRC_POLY;
+      else crc_beat = crc_beat >> 1;
     end
   endfunction
 
@@ -177,6 +267,76 @@ module sfj_merge_slot_ref (
 
 endmodule
 
+// Cluster stream delayed as the jet stream, from the pins and the DELAY registers
+// Clock u shows the delayed word of clock u - 1, as in sfj_merge_slot_ref, and
+// a word with valid low reads as zero.
+module sfj_merge_clu_tap (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic [   `SFM_PORTS-1:0] s_clu_valid,
+    input  logic [   `SFM_PORTS-1:0] s_clu_first,
+    input  logic [    `SFM_IN_W-1:0] s_clu_data,
+    input  logic [`SFM_DELAYS_W-1:0] s_cfg_delay,
+    output logic [   `SFM_PORTS-1:0] tap_valid,
+    output logic [   `SFM_PORTS-1:0] tap_first,
+    output logic [    `SFM_IN_W-1:0] tap_data
+);
+
+  localparam int PORTS = `SFM_PORTS;
+  localparam int STAGES = 7;
+  localparam int BEAT_W = `SFM_BEAT_W;
+
+  logic [PORTS-1:0] entry_valid;
+  logic [PORTS-1:0] entry_first;
+  logic [`SFM_IN_W-1:0] entry_data;
+  logic [PORTS-1:0] line_valid[STAGES];
+  logic [PORTS-1:0] line_first[STAGES];
+  logic [`SFM_IN_W-1:0] line_data[STAGES];
+
+  // Entry registers and delay line, words of a reset clock without valid
+  always_ff @(posedge clk) begin
+    entry_data   <= s_clu_data;
+    line_data[0] <= entry_data;
+    for (int k = 1; k < STAGES; k++) line_data[k] <= line_data[k-1];
+    if (!rst_n) begin
+      entry_valid <= '0;
+      entry_first <= '0;
+      for (int k = 0; k < STAGES; k++) begin
+        line_valid[k] <= '0;
+        line_first[k] <= '0;
+      end
+    end else begin
+      entry_valid   <= s_clu_valid;
+      entry_first   <= s_clu_first;
+      line_valid[0] <= entry_valid;
+      line_first[0] <= entry_first;
+      for (int k = 1; k < STAGES; k++) begin
+        line_valid[k] <= line_valid[k-1];
+        line_first[k] <= line_first[k-1];
+      end
+    end
+  end
+
+  // Tap of each port by its DELAY of this clock
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      int delay;
+      delay = int'(s_cfg_delay[p*`SFM_DELAY_W+:`SFM_DELAY_W]);
+      if (delay == 0) begin
+        tap_valid[p] = entry_valid[p];
+        tap_first[p] = entry_first[p];
+        tap_data[p*BEAT_W+:BEAT_W] = entry_data[p*BEAT_W+:BEAT_W];
+      end else begin
+        tap_valid[p] = line_valid[delay-1][p];
+        tap_first[p] = line_first[delay-1][p];
+        tap_data[p*BEAT_W+:BEAT_W] = line_data[delay-1][p*BEAT_W+:BEAT_W];
+      end
+      if (!tap_valid[p]) tap_data[p*BEAT_W+:BEAT_W] = '0;
+    end
+  end
+
+endmodule
+
 module sfj_merge_chk (
     input logic                             clk,
     input logic                             rst_n,
@@ -186,6 +346,9 @@ module sfj_merge_chk (
     input logic [          `SFM_BEAT_W-1:0] m_out_data,
     input logic                             m_out_valid,
     input logic                             m_out_first,
+    input logic [          `SFM_BEAT_W-1:0] m_clu_data,
+    input logic                             m_clu_valid,
+    input logic                             m_clu_first,
     input logic                             s_apb_psel,
     input logic                             s_apb_penable,
     input logic                             s_apb_pready,
@@ -211,7 +374,6 @@ module sfj_merge_chk (
 
   localparam int PORTS = `SFM_PORTS;
   localparam int SIZES = `SFM_SIZES;
-  localparam int BEAT_W = `SFM_BEAT_W;
   localparam int LIST_BEAT_W = (LIST - 8) * JET_W;
   localparam int MHT_W = `SFM_MHT_W;
 
@@ -517,6 +679,78 @@ module sfj_merge_chk (
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) s_apb_pslverr |-> s_apb_pready)
   else sfj_chk_pkg::assertion_failed($sformatf("%m"), "s_apb_pslverr without s_apb_pready");
 
+  // Merged cluster frame in the clocks of the jet frame
+  // These hold in reset too, because both outputs go idle together.
+  a_clu_with_out :
+  assert property (@(posedge clk) clock_seen |-> m_clu_valid == m_out_valid && m_clu_first == m_out_first)
+  else
+    sfj_chk_pkg::assertion_failed($sformatf("%m"), $sformatf(
+                                  "m_clu_valid %b and m_clu_first %b, m_out_valid %b and m_out_first %b",
+                                  m_clu_valid,
+                                  m_clu_first,
+                                  m_out_valid,
+                                  m_out_first
+                                  ));
+
+  a_clu_idle_zero :
+  assert property (@(posedge clk) clock_seen && !m_clu_valid |-> m_clu_data == '0)
+  else
+    sfj_chk_pkg::assertion_failed($sformatf("%m"), "m_clu_data not zero while m_clu_valid is low");
+
+  // Cluster beats in frames of 12
+  logic [3:0] clu_count;
+  logic [3:0] clu_index;
+  logic [BEAT_W-1:0] clu_data_q;
+  assign clu_index = m_clu_first ? 4'd0 : clu_count;
+
+  always_ff @(posedge clk) begin
+    clu_data_q <= m_clu_data;
+    if (!rst_n || !m_clu_valid) clu_count <= '0;
+    else if (m_clu_first) clu_count <= 4'd1;
+    else if (clu_count != 4'd15) clu_count <= clu_count + 4'd1;
+  end
+
+  a_clu_unused_zero :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
+                   m_clu_valid && clu_index <= 4'd11 |-> (m_clu_data & ~clu_used_bits(
+      clu_index
+  )) == '0)
+  else
+    sfj_chk_pkg::assertion_failed(
+        $sformatf("%m"), $sformatf(
+        "cluster beat %0d sets unused bits %h", clu_index, m_clu_data & ~clu_used_bits(clu_index)));
+
+  // Merged cluster lists on the pins
+  logic clu_list_beat;
+  int clu_list_of;
+  logic [LIST*JET_W-1:0] clu_list;
+  assign clu_list_beat = m_clu_valid && clu_index inside {4'd3, 4'd5};
+  assign clu_list_of = (int'(clu_index) - 3) / 2;
+  assign clu_list = {m_clu_data[LIST_BEAT_W-1:0], clu_data_q};
+
+  a_clu_list_empty_zero :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
+                   clu_list_beat |-> merged_clu_empty_zero(
+      clu_list
+  ))
+  else
+    sfj_chk_pkg::assertion_failed($sformatf("%m"), $sformatf(
+                                  "empty entry of merged cluster list %0d not zero", clu_list_of));
+
+  // An out-of-order port list flags every valid entry suspect, and only then
+  // may the merged list be out of order.
+  a_clu_list_sorted :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
+                   clu_list_beat && !merged_clu_list_flagged(
+      clu_list
+  ) |-> merged_clu_list_in_order(
+      clu_list
+  ))
+  else
+    sfj_chk_pkg::assertion_failed(
+        $sformatf("%m"), $sformatf(
+        "merged cluster list %0d out of order with an entry not suspect", clu_list_of));
+
 endmodule
 
 bind sfj_merge sfj_merge_chk u_sfj_merge_chk (
@@ -528,6 +762,9 @@ bind sfj_merge sfj_merge_chk u_sfj_merge_chk (
     .m_out_data     (m_out_data),
     .m_out_valid    (m_out_valid),
     .m_out_first    (m_out_first),
+    .m_clu_data     (m_clu_data),
+    .m_clu_valid    (m_clu_valid),
+    .m_clu_first    (m_clu_first),
     .s_apb_psel     (s_apb_psel),
     .s_apb_penable  (s_apb_penable),
     .s_apb_pready   (s_apb_pready),

@@ -7,8 +7,15 @@ module sfj_merge_cov (
     input logic [            `SFM_IN_W-1:0] s_in_data,
     input logic [           `SFM_PORTS-1:0] s_in_valid,
     input logic [           `SFM_PORTS-1:0] s_in_first,
+    input logic [            `SFM_IN_W-1:0] s_clu_data,
+    input logic [           `SFM_PORTS-1:0] s_clu_valid,
+    input logic [           `SFM_PORTS-1:0] s_clu_first,
+    input logic [          `SFM_BEAT_W-1:0] m_out_data,
     input logic                             m_out_valid,
     input logic                             m_out_first,
+    input logic [          `SFM_BEAT_W-1:0] m_clu_data,
+    input logic                             m_clu_valid,
+    input logic                             m_clu_first,
     input logic                             s_apb_psel,
     input logic                             s_apb_penable,
     input logic                             s_apb_pwrite,
@@ -36,7 +43,6 @@ module sfj_merge_cov (
 
   localparam int PORTS = `SFM_PORTS;
   localparam int SIZES = `SFM_SIZES;
-  localparam int BEAT_W = `SFM_BEAT_W;
   localparam int XNUM_W = `SFM_XNUM_W;
   localparam int MHT_W = `SFM_MHT_W;
   localparam int LIST_BEAT_W = (LIST - 8) * JET_W;
@@ -419,6 +425,298 @@ module sfj_merge_cov (
   c_tie_odd :
   cover property (@(posedge clk) disable iff (!rst_n) sum_mht_valid && tie_odd);
 
+  // Cluster stream of each port
+  logic [PORTS-1:0] clu_valid;
+  logic [PORTS-1:0] clu_first;
+  logic [`SFM_IN_W-1:0] clu_data;
+  logic [`SFM_IN_W-1:0] clu_data_q;
+  logic [PORTS-1:0] clu_beat0;
+
+  sfj_merge_clu_tap u_clu_tap (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_clu_valid(s_clu_valid),
+      .s_clu_first(s_clu_first),
+      .s_clu_data (s_clu_data),
+      .s_cfg_delay(cfg_delay),
+      .tap_valid  (clu_valid),
+      .tap_first  (clu_first),
+      .tap_data   (clu_data)
+  );
+
+  assign clu_beat0 = clu_valid & clu_first;
+
+  // Follow the cluster frames of the slot
+  // The frame facts are kept at the last beat, S+11, until the merged
+  // frames of the slot leave, which is after a back-to-back slot starts.
+  logic [PORTS-1:0] clu_present;
+  logic [PORTS-1:0] clu_slot_valid;
+  logic [PORTS-1:0] clu_fall;
+  logic [PORTS*XNUM_W-1:0] clu_xnum;
+  logic [31:0] clu_crc[PORTS];
+  logic [PORTS-1:0] clu_valid_all;
+  logic [PORTS-1:0] clu_unsorted[`SFM_CLU_LISTS];
+  logic [PORTS-1:0] clu_list_unsorted_now;
+  logic [PORTS-1:0] clu_crc_wrong_now;
+  logic [PORTS-1:0] held_present;
+  logic [PORTS*XNUM_W-1:0] held_xnum;
+  logic [PORTS-1:0] held_crc_wrong;
+  logic [PORTS-1:0] held_valid_all;
+  logic [PORTS-1:0] held_unsorted[`SFM_CLU_LISTS];
+
+  assign clu_fall = in_slot ? clu_slot_valid & ~clu_valid : '0;
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      clu_list_unsorted_now[p] = !port_clu_list_in_order(
+          {clu_data[p*BEAT_W+:LIST_BEAT_W], clu_data_q[p*BEAT_W+:BEAT_W]}, 2'(unsigned'(p)));
+      clu_crc_wrong_now[p] = ~clu_crc[p] != clu_data[p*BEAT_W+:32];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    clu_data_q <= clu_data;
+    if (start) begin
+      clu_present    <= clu_beat0;
+      clu_slot_valid <= clu_beat0;
+      clu_valid_all  <= '1;
+      for (int p = 0; p < PORTS; p++) begin
+        clu_xnum[p*XNUM_W+:XNUM_W] <= clu_data[p*BEAT_W+:XNUM_W];
+        clu_crc[p] <= crc_beat(32'hFFFF_FFFF, clu_data[p*BEAT_W+:BEAT_W]);
+      end
+    end else if (in_slot) begin
+      clu_slot_valid <= clu_slot_valid & clu_valid;
+      clu_valid_all  <= clu_valid_all & clu_valid;
+      if (since <= 5'd10) begin
+        for (int p = 0; p < PORTS; p++) begin
+          clu_crc[p] <= crc_beat(clu_crc[p], clu_data[p*BEAT_W+:BEAT_W]);
+        end
+      end
+      if (since == 5'd3) clu_unsorted[0] <= clu_list_unsorted_now;
+      if (since == 5'd5) clu_unsorted[1] <= clu_list_unsorted_now;
+    end
+    if (since == 5'd11) begin
+      held_present     <= clu_present;
+      held_xnum        <= clu_xnum;
+      held_crc_wrong   <= clu_crc_wrong_now;
+      held_valid_all   <= clu_valid_all & clu_valid;
+      held_unsorted[0] <= clu_unsorted[0];
+      held_unsorted[1] <= clu_unsorted[1];
+    end
+  end
+
+  // Jet status of the slot from the merged jet frame, S+16
+  logic header;
+  logic [PORTS-1:0] jet_present;
+  logic [PORTS-1:0] jet_excluded;
+  logic [PORTS-1:0] jet_bad;
+  logic [PORTS-1:0] clu_xnum_match;
+  logic [PORTS-1:0] clu_included;
+  logic [PORTS-1:0] clu_good;
+
+  assign header       = hist[15];
+  assign jet_present  = m_out_data[19:16];
+  assign jet_excluded = m_out_data[23:20];
+  assign jet_bad      = m_out_data[27:24];
+  assign clu_good     = held_valid_all & ~held_crc_wrong;
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      clu_xnum_match[p] = held_xnum[p*XNUM_W+:XNUM_W] == m_out_data[XNUM_W-1:0];
+    end
+    clu_included = jet_present & ~jet_excluded & held_present & clu_xnum_match;
+  end
+
+  c_clu_absent_jet_good :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  header && |(jet_present & ~jet_excluded & ~jet_bad & ~held_present));
+
+  c_clu_jet_absent :
+  cover property (@(posedge clk) disable iff (!rst_n) header && |(~jet_present & held_present));
+
+  c_clu_xnum :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  header && |(jet_present & ~jet_excluded & held_present & ~clu_xnum_match));
+
+  c_clu_jet_excluded :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  header && |(jet_present & jet_excluded & held_present & clu_good));
+
+  c_clu_bad_crc :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  header && |(clu_included & held_valid_all & held_crc_wrong));
+
+  c_clu_jet_bad :
+  cover property (@(posedge clk) disable iff (!rst_n) header && |(jet_bad & clu_included & clu_good));
+
+  c_clu_unsorted_eg :
+  cover property (@(posedge clk) disable iff (!rst_n) header && |(clu_included & held_unsorted[0]));
+
+  c_clu_unsorted_tau :
+  cover property (@(posedge clk) disable iff (!rst_n) header && |(clu_included & held_unsorted[1]));
+
+  // Cluster valid falling inside the slot
+  c_clu_valid_fall_b1 :
+  cover property (@(posedge clk) disable iff (!rst_n) since == 5'd1 && |clu_fall);
+
+  c_clu_valid_fall_b2 :
+  cover property (@(posedge clk) disable iff (!rst_n) since == 5'd2 && |clu_fall);
+
+  c_clu_valid_fall_b3 :
+  cover property (@(posedge clk) disable iff (!rst_n) since == 5'd3 && |clu_fall);
+
+  c_clu_valid_fall_b4 :
+  cover property (@(posedge clk) disable iff (!rst_n) since == 5'd4 && |clu_fall);
+
+  c_clu_valid_fall_b5 :
+  cover property (@(posedge clk) disable iff (!rst_n) since == 5'd5 && |clu_fall);
+
+  c_clu_valid_fall_b6 :
+  cover property (@(posedge clk) disable iff (!rst_n) since == 5'd6 && |clu_fall);
+
+  c_clu_valid_fall_b7 :
+  cover property (@(posedge clk) disable iff (!rst_n) since == 5'd7 && |clu_fall);
+
+  c_clu_valid_fall_b8 :
+  cover property (@(posedge clk) disable iff (!rst_n) since == 5'd8 && |clu_fall);
+
+  c_clu_valid_fall_b9 :
+  cover property (@(posedge clk) disable iff (!rst_n) since == 5'd9 && |clu_fall);
+
+  c_clu_valid_fall_b10 :
+  cover property (@(posedge clk) disable iff (!rst_n) since == 5'd10 && |clu_fall);
+
+  c_clu_valid_fall_b11 :
+  cover property (@(posedge clk) disable iff (!rst_n) since == 5'd11 && |clu_fall);
+
+  // Cluster beat 0 inside and outside slots
+  c_clu_beat0_s11 :
+  cover property (@(posedge clk) disable iff (!rst_n) since == 5'd11 && |clu_beat0);
+
+  c_clu_beat0_inside :
+  cover property (@(posedge clk) disable iff (!rst_n) since >= 5'd1 && since <= 5'd10 && |clu_beat0);
+
+  c_clu_beat0_no_slot :
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past) !start && !in_slot && |clu_beat0);
+
+  // Ports offset on both streams
+  logic [PORTS-1:0] both_ignored;
+  assign both_ignored = in_slot ? beat0 & clu_beat0 : '0;
+
+  c_clu_offset_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) since == 5'd1 && |both_ignored);
+
+  c_clu_offset_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) since == 5'd2 && |both_ignored);
+
+  c_clu_offset_3 :
+  cover property (@(posedge clk) disable iff (!rst_n) since == 5'd3 && |both_ignored);
+
+  c_clu_offset_4 :
+  cover property (@(posedge clk) disable iff (!rst_n) since == 5'd4 && |both_ignored);
+
+  c_clu_offset_5 :
+  cover property (@(posedge clk) disable iff (!rst_n) since == 5'd5 && |both_ignored);
+
+  c_clu_offset_6 :
+  cover property (@(posedge clk) disable iff (!rst_n) since == 5'd6 && |both_ignored);
+
+  c_clu_offset_7 :
+  cover property (@(posedge clk) disable iff (!rst_n) since == 5'd7 && |both_ignored);
+
+  // Back-to-back slots with cluster frames
+  c_clu_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  start && seen && since == 5'd12 && |held_present && |clu_beat0);
+
+  // Cluster counter increment with CNT_CLEAR completing in S+15
+  logic clear_done;
+  logic clear_before_update;
+  assign clear_done = s_apb_pready && !s_apb_pslverr && access_write && access_addr == 14'h1 && access_clear;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) clear_before_update <= 1'b0;
+    else clear_before_update <= clear_done && hist[14];
+  end
+
+  c_clu_count_clear :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  header && clear_before_update && |(~clu_included | ~clu_good));
+
+  // Reset in a slot with cluster frames, then an APB access
+  logic clu_reset_cut;
+  logic clu_reset_cut_held;
+  assign clu_reset_cut = !rst_n && rst_n_past && (start ? |clu_beat0 : in_slot && |clu_present);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n && rst_n_past) clu_reset_cut_held <= clu_reset_cut;
+  end
+
+  c_clu_reset_in_slot :
+  cover property (@(posedge clk) clu_reset_cut);
+
+  c_clu_apb_after_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) s_apb_pready && setup_after_reset && clu_reset_cut_held);
+
+  // Merged cluster lists on the pins
+  logic [3:0] clu_count;
+  logic [3:0] clu_index;
+  logic [BEAT_W-1:0] m_clu_data_q;
+  logic clu_list_beat;
+  logic [LIST*JET_W-1:0] clu_list;
+  logic clu_list_short;
+  logic clu_list_tie;
+  logic [`SFM_CLU_LISTS-1:0] slot_unsorted;
+  logic slot_bad;
+
+  assign clu_index = m_clu_first ? 4'd0 : clu_count;
+  assign clu_list_beat = m_clu_valid && clu_index inside {4'd3, 4'd5};
+  assign clu_list = {m_clu_data[LIST_BEAT_W-1:0], m_clu_data_q};
+
+  always_ff @(posedge clk) begin
+    m_clu_data_q <= m_clu_data;
+    if (!rst_n || !m_clu_valid) clu_count <= '0;
+    else if (m_clu_first) clu_count <= 4'd1;
+    else if (clu_count != 4'd15) clu_count <= clu_count + 4'd1;
+    if (header) begin
+      slot_unsorted[0] <= |(clu_included & held_unsorted[0]);
+      slot_unsorted[1] <= |(clu_included & held_unsorted[1]);
+      slot_bad <= |(clu_included & ~clu_good);
+    end
+  end
+
+  // Ties on ET between neighbours of two ports
+  always_comb begin
+    logic [JET_W-1:0] word;
+    logic [JET_W-1:0] following;
+    logic [5:0] column;
+    logic [5:0] following_column;
+    clu_list_short = 1'b0;
+    clu_list_tie   = 1'b0;
+    for (int i = 0; i < LIST; i++) begin
+      word = clu_list[i*JET_W+:JET_W];
+      if (!word[`SFM_CLU_VALID]) clu_list_short = 1'b1;
+      if (i < LIST - 1) begin
+        following = clu_list[(i+1)*JET_W+:JET_W];
+        column = word[`SFM_CLU_PHI];
+        following_column = following[`SFM_CLU_PHI];
+        if (word[`SFM_CLU_VALID] && following[`SFM_CLU_VALID]
+            && word[`SFM_CLU_ET] == following[`SFM_CLU_ET] && column[5:4] != following_column[5:4])
+          clu_list_tie = 1'b1;
+      end
+    end
+  end
+
+  c_clu_tie_ports :
+  cover property (@(posedge clk) disable iff (!rst_n) clu_list_beat && clu_list_tie);
+
+  c_clu_short_unsorted :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  clu_list_beat && clu_list_short && slot_unsorted[clu_index == 4'd5]);
+
+  c_clu_short_bad :
+  cover property (@(posedge clk) disable iff (!rst_n) clu_list_beat && clu_list_short && slot_bad);
+
 endmodule
 
 bind sfj_merge sfj_merge_cov u_sfj_merge_cov (
@@ -427,8 +725,15 @@ bind sfj_merge sfj_merge_cov u_sfj_merge_cov (
     .s_in_data         (s_in_data),
     .s_in_valid        (s_in_valid),
     .s_in_first        (s_in_first),
+    .s_clu_data        (s_clu_data),
+    .s_clu_valid       (s_clu_valid),
+    .s_clu_first       (s_clu_first),
+    .m_out_data        (m_out_data),
     .m_out_valid       (m_out_valid),
     .m_out_first       (m_out_first),
+    .m_clu_data        (m_clu_data),
+    .m_clu_valid       (m_clu_valid),
+    .m_clu_first       (m_clu_first),
     .s_apb_psel        (s_apb_psel),
     .s_apb_penable     (s_apb_penable),
     .s_apb_pwrite      (s_apb_pwrite),
