@@ -4,9 +4,10 @@
 Usage: gen_chip4.py --scenario NAME [--seed N] [--crossings K] --out-dir DIR [--model]
 
 Instance p takes global columns 16p-6 to 16p+21 as its sector columns 0 to
-27 and drives port p of the merger. The WORD records of merge_events.txt are
-the frames that the instance model expects, so the instance model always
-runs; --model adds the merger model, its check and the global check.
+27 and drives port p of the merger with its jet and its cluster frames. The
+WORD and CWORD records of merge_events.txt are the frames that the instance
+model expects, so the instance model always runs; --model adds the merger
+model, its check and the global check of both merged frames.
 
 Scenarios and their named seeds:
 
@@ -20,17 +21,26 @@ Scenarios and their named seeds:
                    (1 to 7), the DELAY of the other three ports set to k
   chip4_layer_errors  79  bad CRCs and trailer markers on the EM or the
                    hadronic lane of one column while the other layer is
-                   good, on core and halo lanes of every instance, the
-                   crossings of chip4_clean and K random ones (default 8)
+                   good, on core and halo lanes of every instance, and in
+                   every fourth crossing one in the reach of the leading
+                   cluster, the crossings of chip4_clean and K random ones
+                   (default 8)
+  chip4_clusters  75  cluster thresholds swapped in at the lock, e/gamma and
+                   tau candidates on anchors 5, 6, 21 and 22 of every
+                   instance, ties across the boundaries, more than 12
+                   candidates of a list, then K random two-layer crossings
+                   (default 12)
 
-Each column's tower is split into two layers that sum to it, and a fault
-goes to both lanes of its column unless it names a layer.
+Every scenario but chip4_clusters splits each column's tower into two
+layers that sum to it, and a fault goes to both lanes of its column unless
+it names a layer.
 """
 
 import argparse
 import os
 import subprocess
 import sys
+import zlib
 
 import numpy as np
 
@@ -50,13 +60,15 @@ HALO = 6
 REGION_COLS = INSTANCES * CORE_COLS
 PLANE_COLS = REGION_COLS + 2 * HALO
 REGION_CORE = range(HALO, HALO + REGION_COLS)
+# Global columns of anchors 6 and 21 of every instance, which are anchors 22 and 5 of its neighbours
+BOUNDARY_COLUMNS = {CORE_COLS * p + offset for p in range(INSTANCES) for offset in (0, CORE_COLS - 1)}
 SIZES = check_chip.SIZES
 HALF = check_chip.HALF
 LIST_LENGTH = 12
 BEATS = 12
 MERGE_LATENCY = 16
 INSTANCE_FIRST_BEAT = check_chip.FIRST_BEAT
-SEEDS = {"chip4_clean": 71, "chip4_reset": 72, "chip4_delay": 73, "chip4_layer_errors": 79}
+SEEDS = {"chip4_clean": 71, "chip4_reset": 72, "chip4_delay": 73, "chip4_layer_errors": 79, "chip4_clusters": 75}
 CLEAN_LIMIT = gen_chip.CLEAN_LIMIT
 MERGE_RESET_CLOCKS = 4
 MERGE_APB_SPACING = 4
@@ -66,6 +78,7 @@ PRINT_LIMIT = 30
 SFM_ID = 0x0000
 SFM_STATUS = 0x0008
 SFM_CTRL = 0x0004
+SFM_CLU_STATUS = 0x000C
 
 
 def SFM_DELAY(p):
@@ -86,6 +99,18 @@ def SFM_EXCLUDED(p):
 
 def SFM_BAD(p):
     return 0x0060 + 4 * p
+
+
+def SFM_CLU_ABSENT(p):
+    return 0x0070 + 4 * p
+
+
+def SFM_CLU_EXCLUDED(p):
+    return 0x0080 + 4 * p
+
+
+def SFM_CLU_BAD(p):
+    return 0x0090 + 4 * p
 
 
 # Widen the plane of gen_chip's helpers, which read its width at call time. This
@@ -171,7 +196,7 @@ class Chip4(gen_chip.Chip):
 
 
 class MergeEvents:
-    """Reset and APB records of the merger; the WORD records come from the instance frames."""
+    """Reset and APB records of the merger; the WORD and CWORD records come from the instance frames."""
 
     def __init__(self):
         self.reset = [(0, MERGE_RESET_CLOCKS - 1)]
@@ -192,13 +217,14 @@ class MergeEvents:
         self.apb.append((clock, "W", addr, data, strobe))
         return clock + MERGE_APB_SPACING
 
-    def write_file(self, path, clocks, words, comments):
+    def write_file(self, path, clocks, words, cluster_words, comments):
         records = [(t, 0, f"WORD {t} {p} {v} {f} {data:064x}") for t, p, v, f, data in words]
+        records += [(t, 1, f"CWORD {t} {p} {v} {f} {data:064x}") for t, p, v, f, data in cluster_words]
         for clock, kind, addr, data, strobe in self.apb:
             if kind == "W":
-                records.append((clock, 1, f"APB {clock} W {addr:04x} {data:08x} {strobe:x}"))
+                records.append((clock, 2, f"APB {clock} W {addr:04x} {data:08x} {strobe:x}"))
             else:
-                records.append((clock, 1, f"APB {clock} R {addr:04x}"))
+                records.append((clock, 2, f"APB {clock} R {addr:04x}"))
         records.sort()
         with open(path, "w") as out:
             for comment in comments:
@@ -289,10 +315,122 @@ def random_crossing(rng):
     return gen_chip.random_plane(rng, near=near, jets=(4, 12))
 
 
+# Cluster crossings, as (em, had, text, listed, unlisted) with (list, row, global anchor) of candidates
+
+EG, TAU = check_chip.EG, check_chip.TAU
+EDGE_ANCHORS = [CORE_COLS * p + offset for p in range(INSTANCES) for offset in (-1, 0)] + [REGION_COLS - 1,
+                                                                                            REGION_COLS]
+
+
+def block(plane, row, column, values):
+    values = np.asarray(values, np.int64)
+    plane[row : row + values.shape[0], at(column) : at(column) + values.shape[1]] = values
+
+
+def directed_clusters():
+    cases = []
+    em, had = gen_chip.empty(), gen_chip.empty()
+    listed = []
+    for k, anchor in enumerate(EDGE_ANCHORS):
+        block(em, 1 + 4 * k, anchor, ((300 - 10 * k, 200), (100, 50)))
+        if 0 <= anchor < REGION_COLS:
+            listed += [(EG, 1 + 4 * k, anchor), (TAU, 1 + 4 * k, anchor)]
+    unlisted = [(which, 1, -1) for which in (EG, TAU)] + [(which, 37, REGION_COLS) for which in (EG, TAU)]
+    cases.append((em, had, "isolated electrons on anchors 5, 6, 21 and 22 of every instance, the two outside the "
+                           "region unlisted", listed, unlisted))
+
+    em, had = gen_chip.empty(), gen_chip.empty()
+    listed = []
+    for k, anchor in enumerate(EDGE_ANCHORS):
+        had[2 + 4 * k, at(anchor + 1)] = 200 + 15 * k
+        if 0 <= anchor < REGION_COLS:
+            listed.append((TAU, 1 + 4 * k, anchor))
+    unlisted = [(EG, 1 + 4 * k, anchor) for k, anchor in enumerate(EDGE_ANCHORS)]
+    cases.append((em, had, "lone hadronic towers one column right of anchors 5, 6, 21 and 22 of every instance: "
+                           "taus only", listed, unlisted))
+
+    em, had = gen_chip.empty(), gen_chip.empty()
+    listed, unlisted = [], []
+    for j, boundary in enumerate(range(0, REGION_COLS + 1, CORE_COLS)):
+        block(em, 2 + 8 * j, boundary - 1, [[100] * 3] * 2)
+        block(had, 6 + 8 * j, boundary, [[80] * 3] * 2)
+        unlisted += [(EG, 2 + 8 * j, boundary), (TAU, 2 + 8 * j, boundary), (TAU, 6 + 8 * j, boundary + 1)]
+        if boundary > 0:
+            listed += [(EG, 2 + 8 * j, boundary - 1), (TAU, 2 + 8 * j, boundary - 1)]
+        if boundary < REGION_COLS:
+            listed.append((TAU, 6 + 8 * j, boundary))
+    cases.append((em, had, "equal anchors across every boundary: EM blocks on columns b-1 to b+1 kept on anchor "
+                           "b-1, hadronic blocks on b to b+2 kept on anchor b", listed, unlisted))
+
+    em, had = gen_chip.empty(), gen_chip.empty()
+    columns = (2, 9, 18, 25, 34, 41, 50, 57)
+    for k, column in enumerate(columns):
+        for row in (2, 22):
+            value = 120 + 20 * ((k + row) % 5)
+            block(em, row, column, ((value, value // 2), (value // 4, 0)))
+        for row in (12, 32):
+            value = 100 + 25 * (k % 4)
+            block(had, row, column, ((value, value // 2), (value // 2, value // 4)))
+            block(em, row, column, ((20, 0), (0, 0)))
+    listed = [(EG, row, column) for column in columns for row in (2, 22)]
+    listed += [(TAU, row, column) for column in columns for row in (2, 12, 22, 32)]
+    cases.append((em, had, "16 electrons and 16 taus over the four cores, equal ET across instances: both lists "
+                           "cut at 12", listed, []))
+
+    em, had = gen_chip.empty(), gen_chip.empty()
+    block(em, 5, 15, ((250, 150), (90, 40)))
+    em[5, at(17)] = 60
+    had[6, at(14)] = 70
+    block(em, 15, 31, ((0x3FF, 100), (50, 20)))
+    block(had, 25, 48, ((0x3FF, 100), (60, 30)))
+    block(em, 30, 16, ((220, 160), (70, 30)))
+    em[31, at(15)] = 1 << 10
+    block(em, 35, 47, ((210, 120), (60, 20)))
+    had[36, at(49)] = 1 << 10
+    listed = [(EG, 5, 15), (TAU, 5, 15), (EG, 15, 31), (TAU, 15, 31), (TAU, 25, 48), (EG, 30, 16), (TAU, 30, 16),
+              (EG, 35, 47), (TAU, 35, 47)]
+    cases.append((em, had, "an electron on anchor 15 with rings on both sides of the boundary, saturated EM on 31 and "
+                           "hadronic on 48, bad towers of the other core in the windows of anchors 16 and 47",
+                  listed, [(EG, 25, 48)]))
+    return cases
+
+
+def random_clusters(rng):
+    """EM and hadronic towers with electrons, taus, split jets and saturated towers, most near a boundary."""
+    em = rng.poisson(0.4, (ROWS, PLANE_COLS)).astype(np.int64)
+    had = rng.poisson(0.4, (ROWS, PLANE_COLS)).astype(np.int64)
+    for _ in range(rng.integers(8, 22)):
+        if rng.random() < 0.7:
+            centre = float(rng.choice([0.0, 15.5, 31.5, 47.5, 63.0]))
+        else:
+            centre = rng.uniform(0, REGION_COLS - 1)
+        row = int(rng.integers(0, ROWS - 1))
+        column = at(int(np.clip(round(centre + rng.uniform(-3, 3)), -HALO, REGION_COLS + HALO - 2)))
+        kind = rng.random()
+        if kind < 0.35:
+            em[row : row + 2, column : column + 2] += rng.integers(0, 300, (2, 2))
+        elif kind < 0.6:
+            had[row : row + 2, column : column + 2] += rng.integers(0, 400, (2, 2))
+            em[row : row + 2, column : column + 2] += rng.integers(0, 60, (2, 2))
+        elif kind < 0.9:
+            jet = gen_chip.empty()
+            gen_chip.gaussian(jet, row + rng.random(), column + rng.random(), rng.uniform(50, 1200),
+                              rng.uniform(0.6, 1.4))
+            share = np.rint(jet * rng.uniform(0.1, 0.9)).astype(np.int64)
+            em += share
+            had += jet - share
+        else:
+            (em if rng.random() < 0.5 else had)[row, column] = 0x3FF
+    em, had = np.minimum(em, 0x3FF), np.minimum(had, 0x3FF)
+    for plane in (em, had):
+        plane |= (rng.random(plane.shape) < 0.002).astype(np.int64) << 10
+    return em, had
+
+
 # Scenarios
 
-def configure(chip, rng):
-    """Missing-HT tables, SUM_THR and CNT_THR written before the lock; return the lock slot."""
+def configure(chip, rng, extra=()):
+    """Missing-HT tables, SUM_THR, CNT_THR and the extra pairs written before the lock; return the lock slot."""
     codes = {table: rng.integers(0, 0x1000, (INSTANCES, CORE_COLS)) for table in ("mht_cos", "mht_sin")}
     codes["mht_cos"][0, 3] = codes["mht_sin"][2, 9] = gen_scenario.MHT_NEGATIVE_MOST
     codes["mht_sin"][1, 0] = codes["mht_cos"][3, 15] = gen_scenario.MHT_POSITIVE_MOST
@@ -300,6 +438,7 @@ def configure(chip, rng):
     for s in range(SIZES):
         thresholds = np.sort(rng.integers(0, 1500, 4))
         pairs += [(CNT_THR(s, k), int(thresholds[k])) for k in range(4)]
+    pairs += list(extra)
     clock = chip.clock(0, 4)
     for table in ("mht_cos", "mht_sin"):
         for c in range(CORE_COLS):
@@ -309,12 +448,12 @@ def configure(chip, rng):
     return (request + 2 - chip.clock(0)) // SLOT_CLOCKS + 2
 
 
-def start(name, seed, data_slots):
+def start(name, seed, data_slots, extra=()):
     """A chip whose configuration is swapped in at the lock, and the slot of the lock."""
     probe = Chip4(name, seed, 64)
-    lock = configure(probe, np.random.default_rng(seed + 1000))
+    lock = configure(probe, np.random.default_rng(seed + 1000), extra)
     chip = Chip4(name, seed, lock + data_slots + 1)
-    if configure(chip, np.random.default_rng(seed + 1000)) != lock:
+    if configure(chip, np.random.default_rng(seed + 1000), extra) != lock:
         raise ValueError(f"{name}: the configuration moved the lock")
     chip.timing.swen(lock, 1)
     chip.lock(lock)
@@ -354,10 +493,13 @@ def merge_reads(chip, first_clock, last_clock):
     merge.read(first_clock + MERGE_LATENCY, SFM_STATUS)
     merge.read(first_clock + SLOT_CLOCKS + MERGE_LATENCY, SFM_STATUS)
     merge.read(first_clock + 2 * SLOT_CLOCKS + MERGE_LATENCY + 1, SFM_STATUS)
+    merge.read(first_clock + 2 * SLOT_CLOCKS + MERGE_LATENCY + 1, SFM_CLU_STATUS)
     clock = last_clock
     for p in range(INSTANCES):
-        for addr in (SFM_OFFSET(p), SFM_ABSENT(p), SFM_EXCLUDED(p), SFM_BAD(p)):
+        for addr in (SFM_OFFSET(p), SFM_ABSENT(p), SFM_EXCLUDED(p), SFM_BAD(p), SFM_CLU_ABSENT(p),
+                     SFM_CLU_EXCLUDED(p), SFM_CLU_BAD(p)):
             clock = merge.read(clock, addr)
+    clock = merge.read(clock, SFM_CLU_STATUS)
     return merge.read(clock, SFM_STATUS)
 
 
@@ -392,9 +534,13 @@ def scenario_chip4_reset(name, seed, crossings):
     merge = chip.merge
     merge.read(cut + 1, SFM_BAD(instance))
     merge.read(cut + 5, SFM_STATUS)
+    merge.read(cut + 9, SFM_CLU_BAD(instance))
     merge.read(cut + 12 + 1, SFM_ABSENT(instance))
+    merge.read(cut + 12 + 5, SFM_CLU_ABSENT(instance))
+    merge.read(cut + 12 + 9, SFM_CLU_STATUS)
     merge.write(cut + 40, SFM_CTRL, 1)
     merge.read(cut + 48, SFM_BAD(instance))
+    merge.read(cut + 52, SFM_CLU_BAD(instance))
     merge_reads(chip, first, chip.first_beat(chip.slots - 1, 0) + 40)
     print(f"gen_chip4: instance {instance} reset in beat {beat} of the frame of slot {cut_slot} "
           f"for {length} clocks", flush=True)
@@ -437,6 +583,67 @@ def scenario_chip4_layer_errors(name, seed, crossings):
             column = int(rng.choice([int(rng.integers(0, HALO)), int(rng.integers(HALO, HALO + CORE_COLS)),
                                      int(rng.integers(HALO + CORE_COLS, LANES))]))
             chip.fault(slot, instance, column, ("crcbad", "trlm")[(n + extra) % 2], layer=(n + extra // 2) % 2)
+
+    # A bad CRC on one layer at the far column of the leading cluster's reach, every fourth crossing
+    chip.split_layers()
+    clean = [[False] * PLANE_COLS, [False] * PLANE_COLS]
+    for n, slot in enumerate(range(lock, lock + len(cases) + count)):
+        if n % 4 != 3:
+            continue
+        config = chip.active[slot]
+        found, _, _ = check_chip.cluster_reference(*chip.layers[slot], config["cluster"], clean, config["mask"],
+                                                   REGION_CORE)
+        if not found:
+            continue
+        _, _, column = min(found, key=lambda key: (-found[key][0], key[1], key[2]))
+        instance = (column - HALO) // CORE_COLS
+        chip.fault(slot, instance, column - CORE_COLS * instance + 2, "crcbad", layer=n // 4 % 2)
+    finish(chip)
+    merge_reads(chip, chip.first_beat(lock, 0), chip.first_beat(chip.slots - 1, 0) + 40)
+    return chip
+
+
+def scenario_chip4_clusters(name, seed, crossings):
+    thresholds = {check_chip.NOISE_EM: 1, check_chip.NOISE_HAD: 1, check_chip.ROI_THR: 25, check_chip.EG_THR: 20,
+                  check_chip.EG_HAD_VETO: 60, check_chip.EG_EM_ISO: 40, check_chip.EG_HAD_ISO: 40,
+                  check_chip.TAU_THR: 30, check_chip.TAU_EM_ISO: 40}
+    cases = directed_clusters()
+    count = 12 if crossings is None else crossings
+    chip, lock = start(name, seed, len(cases) + count, sorted(thresholds.items()))
+    chip.had_skew = np.random.default_rng([seed, 7]).integers(0, 7, (INSTANCES, LANES))
+    chip.note(lock, "cluster thresholds swapped in too, and hadronic lanes on skews of their own")
+    clean = [[False] * PLANE_COLS, [False] * PLANE_COLS]
+
+    # Directed crossings, each confirmed in the global cluster reference
+    for k, (em, had, text, listed, unlisted) in enumerate(cases):
+        slot = lock + k
+        chip.set_layers(slot, em, had)
+        most, _ = chip.occupancy(slot, chip.plane[slot])
+        if most > CLEAN_LIMIT:
+            raise ValueError(f"{name}: directed case '{text}' has {most} jets in one instance")
+        config = chip.active[slot]
+        found, _, _ = check_chip.cluster_reference(em, had, config["cluster"], clean, config["mask"], REGION_CORE)
+        for which, row, anchor in listed:
+            if (which, row, at(anchor)) not in found:
+                raise ValueError(f"{name}: '{text}' has no {check_chip.LIST_NAMES[which]} candidate at "
+                                 f"({row}, {anchor})")
+        for which, row, anchor in unlisted:
+            if (which, row, at(anchor)) in found:
+                raise ValueError(f"{name}: '{text}' has a {check_chip.LIST_NAMES[which]} candidate at "
+                                 f"({row}, {anchor})")
+        chip.note(slot, f"{text}, {len(found)} candidates")
+
+    # Random two-layer crossings
+    rng = chip.rng
+    for slot in range(lock + len(cases), lock + len(cases) + count):
+        for _ in range(gen_chip.DRAW_TRIES):
+            em, had = random_clusters(rng)
+            most, total = chip.occupancy(slot, gen_chip.jet_words(em, had))
+            if most <= CLEAN_LIMIT and total:
+                chip.set_layers(slot, em, had)
+                break
+        else:
+            raise ValueError(f"{name}: slot {slot}: no draw kept the jet occupancy at {CLEAN_LIMIT} or below")
     finish(chip)
     merge_reads(chip, chip.first_beat(lock, 0), chip.first_beat(chip.slots - 1, 0) + 40)
     return chip
@@ -447,30 +654,32 @@ SCENARIOS = {
     "chip4_reset": scenario_chip4_reset,
     "chip4_delay": scenario_chip4_delay,
     "chip4_layer_errors": scenario_chip4_layer_errors,
+    "chip4_clusters": scenario_chip4_clusters,
 }
 
 
 # Instance frames to merger words
 
 def read_instance_frames(path):
-    """Beats of every frame of an instance expected file, by the clock of beat 0."""
-    frames = {}
+    """Beats of every jet frame (F, C) and cluster frame (G, H) of an instance expected file, by the clock of beat 0."""
+    kinds = {"F": "F", "C": "F", "G": "G", "H": "G"}
+    frames = {"F": {}, "G": {}}
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             fields = line.split("#", 1)[0].split()
-            if not fields or fields[0] not in ("F", "C"):
+            if not fields or fields[0] not in kinds:
                 continue
-            if fields[0] == "F":
+            if fields[0] in ("F", "G"):
                 if len(fields) != 2 + BEATS:
-                    raise ValueError(f"{path}:{number}: an F record needs a clock and 12 beats")
+                    raise ValueError(f"{path}:{number}: an {fields[0]} record needs a clock and 12 beats")
                 beats = fields[2:]
             else:
                 count = int(fields[2])
                 if len(fields) != 3 + count:
-                    raise ValueError(f"{path}:{number}: a C record needs a clock, a count and its beats")
+                    raise ValueError(f"{path}:{number}: a {fields[0]} record needs a clock, a count and its beats")
                 beats = fields[3:]
-            frames[int(fields[1])] = [int(beat, 16) for beat in beats]
-    return frames
+            frames[kinds[fields[0]]][int(fields[1])] = [int(beat, 16) for beat in beats]
+    return frames["F"], frames["G"]
 
 
 def merge_words(frames):
@@ -484,15 +693,16 @@ def merge_words(frames):
 
 # Check of the merged frames against the global plane
 
-def read_merged_frames(path):
+def read_merged_frames(path, keyword="OUT"):
+    """Merged frames of OUT (jet) or CLU (cluster) records by the clock of beat 0, and stray beats."""
     outputs = {}
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             fields = line.split("#", 1)[0].split()
-            if not fields or fields[0] != "OUT":
+            if not fields or fields[0] != keyword:
                 continue
-            if len(fields) != 4 or len(fields[3]) != 64:
-                raise ValueError(f"{path}:{number}: unparsed OUT record")
+            if len(fields) != 4 or len(fields[3]) != 64 or fields[2] not in ("0", "1"):
+                raise ValueError(f"{path}:{number}: unparsed {keyword} record")
             outputs[int(fields[1])] = (int(fields[2]), int(fields[3], 16))
     frames = {}
     for clock in sorted(outputs):
@@ -524,6 +734,20 @@ def signed(value, bits):
     return value - (1 << bits) if value >> (bits - 1) else value
 
 
+def cluster_word(et, row, column, isolated, saturated, suspect):
+    """Merged cluster word of a candidate at global column column."""
+    return (1 << 28 | int(suspect) << 27 | int(saturated) << 26 | int(isolated) << 25 | column << 19 | row << 13
+            | et)
+
+
+def cluster_order(word):
+    return -(word & 0x1FFF), word >> 13 & 0x3F, word >> 19 & 0x3F
+
+
+def frame_crc(beats):
+    return zlib.crc32(b"".join(beat.to_bytes(32, "little") for beat in beats[:11]))
+
+
 class GlobalCheck:
     def __init__(self, chip):
         self.chip = chip
@@ -543,6 +767,22 @@ class GlobalCheck:
         self.complete = 0
         self.truncated = 0
         self.fraction_sums = 0
+
+        # Core lane flags of each layer apart for the cluster frame, EM in layer 0
+        self.layer_flag_words = np.zeros((INSTANCES, chip.slots, 2, 3), np.int64)
+        weights = 1 << np.arange(CORE_COLS, dtype=np.int64)
+        for kind, name in enumerate(("missing", "mismatch", "badcrc")):
+            for layer in range(2):
+                first = LANES * layer + HALO
+                columns = flags[name][:, :, first : first + CORE_COLS]
+                self.layer_flag_words[:, :, layer, kind] = (columns * weights).sum(axis=2)
+        self.cluster_frames = 0
+        self.clusters = 0
+        self.cluster_truncated = [0, 0]
+        self.cluster_complete = 0
+        self.cluster_suspect_from_lanes = 0
+        self.listed_columns = set()
+        self.layer_flags_seen = [False, False]
 
     def fail(self, text):
         self.failures += 1
@@ -644,12 +884,100 @@ class GlobalCheck:
                 self.fail(f"{where}: size {s} missing HT (x, y, flag) {got}, the global plane gives {want}")
         self.frames += 1
 
+    def cluster_frame(self, slot, clock, beats):
+        chip = self.chip
+        config = chip.active[slot]
+        included, bad = self.ports(slot)
+        where = f"slot {slot}, merged cluster frame at {clock}"
+        em, had = chip.layers[slot]
+        clean = [[False] * PLANE_COLS, [False] * PLANE_COLS]
+        found, _, _ = check_chip.cluster_reference(em, had, config["cluster"], clean, config["mask"], REGION_CORE)
+        owner = {key: (key[2] - HALO) // CORE_COLS for key in found}
+
+        # Header and the lane flags of each layer
+        xnum = chip.timing.events.slots[slot].xnum
+        expect = xnum | sum(1 << p for p in included) << 16 | sum(1 << p for p in bad) << 24
+        if lane(beats[0], 0) != expect:
+            self.fail(f"{where}: beat 0 lane 0 {lane(beats[0], 0):016x}, the scenario gives {expect:016x}")
+        for layer, beat in ((0, 0), (1, 6)):
+            for index in (1, 2, 3):
+                want = sum(int(self.layer_flag_words[p, slot, layer, index - 1]) << (CORE_COLS * p) for p in included)
+                if lane(beats[beat], index) != want:
+                    self.fail(f"{where}: beat {beat} lane {index} {lane(beats[beat], index):016x}, the "
+                              f"{('EM', 'hadronic')[layer]} lane faults give {want:016x}")
+                self.layer_flags_seen[layer] |= want != 0
+
+        # A cluster is suspect when its window holds a bad tower or a lane of its columns x-1 to x+2 failed
+        def suspect(key, has_bad):
+            local = key[2] - CORE_COLS * owner[key]
+            reach = bool(self.errors[owner[key], slot, local - 1 : local + 3].any())
+            if reach and not has_bad:
+                self.cluster_suspect_from_lanes += 1
+            return has_bad or reach
+        good = {key: value for key, value in found.items() if owner[key] in included and owner[key] not in bad}
+        for which in (check_chip.EG, check_chip.TAU):
+            name = check_chip.LIST_NAMES[which]
+            entries = merged_entries(beats, which)
+            expected = [cluster_word(et, key[1], key[2] - HALO, isolated, saturated, suspect(key, has_bad))
+                        for key, (et, isolated, saturated, has_bad) in good.items() if key[0] == which]
+
+            # Clusters of a bad port count where they arrived, and must be real and suspect
+            for word in entries:
+                column = word >> 19 & 0x3F
+                if not word >> 28 & 1 or column // CORE_COLS not in bad:
+                    continue
+                key = (which, word >> 13 & 0x3F, column + HALO)
+                if key not in found:
+                    self.fail(f"{where}: {name} entry {word:08x} of bad port {column // CORE_COLS} is not a "
+                              f"cluster of the plane")
+                    continue
+                et, isolated, saturated, _ = found[key]
+                expected.append(cluster_word(et, key[1], column, isolated, saturated, True))
+            expected.sort(key=cluster_order)
+            if len(expected) > LIST_LENGTH:
+                self.cluster_truncated[which] += 1
+            else:
+                self.cluster_complete += 1
+            expected = (expected + [0] * LIST_LENGTH)[:LIST_LENGTH]
+            for i, (seen, want) in enumerate(zip(entries, expected)):
+                if seen != want:
+                    self.fail(f"{where}: {name} entry {i} is {seen:08x}, the global plane gives {want:08x}")
+            for word in expected:
+                if word:
+                    self.clusters += 1
+                    self.listed_columns.add(word >> 19 & 0x3F)
+
+        # Counts of the included cores, unless a bad port cut its own
+        if not bad:
+            counts = []
+            for which in (check_chip.EG, check_chip.TAU):
+                listed = [value for key, value in good.items() if key[0] == which]
+                counts += [len(listed), sum(1 for value in listed if value[1])]
+            want = sum(count << (10 * k) for k, count in enumerate(counts))
+            if lane(beats[1], 0) != want:
+                seen = [lane(beats[1], 0) >> (10 * k) & 0x3FF for k in range(4)]
+                self.fail(f"{where}: counts {seen} (lane 0 of beat 1 {lane(beats[1], 0):016x}), the global plane "
+                          f"gives {counts}")
+
+        # Unused lanes and beats, and the CRC
+        unused = [(1, 1), (1, 2), (1, 3), (3, 2), (3, 3), (5, 2), (5, 3), (6, 0)]
+        unused += [(beat, index) for beat in range(7, 11) for index in range(4)]
+        for beat, index in unused:
+            if lane(beats[beat], index):
+                self.fail(f"{where}: beat {beat} lane {index} is {lane(beats[beat], index):016x}, not zero")
+        if beats[11] != frame_crc(beats):
+            self.fail(f"{where}: beat 11 is {beats[11]:064x}, the CRC of beats 0 to 10 is {frame_crc(beats):08x}")
+        self.cluster_frames += 1
+
 
 def check_global(chip, path):
     frames, stray = read_merged_frames(path)
+    cluster_frames, cluster_stray = read_merged_frames(path, "CLU")
     checker = GlobalCheck(chip)
     if stray:
         checker.fail(f"merged beats outside any frame in clocks {stray[:5]}")
+    if cluster_stray:
+        checker.fail(f"merged cluster beats outside any frame in clocks {cluster_stray[:5]}")
     late = max(chip.delay)
     expected_clocks = {}
     lock = next(k for k in range(chip.slots) if chip.issued[k])
@@ -657,8 +985,9 @@ def check_global(chip, path):
         included, _ = checker.ports(slot)
         if included:
             expected_clocks[chip.clock(slot) + late + INSTANCE_FIRST_BEAT + MERGE_LATENCY] = slot
-    for clock in sorted(set(frames) - set(expected_clocks)):
-        checker.fail(f"merged frame at {clock} belongs to no slot at the constant latency")
+    for kind, found in (("merged frame", frames), ("merged cluster frame", cluster_frames)):
+        for clock in sorted(set(found) - set(expected_clocks)):
+            checker.fail(f"{kind} at {clock} belongs to no slot at the constant latency")
     for clock, slot in sorted(expected_clocks.items()):
         if clock not in frames:
             checker.fail(f"slot {slot}: no merged frame in clock {clock}")
@@ -666,16 +995,35 @@ def check_global(chip, path):
             checker.fail(f"slot {slot}: merged frame at {clock} has fewer than 12 beats")
         else:
             checker.frame(slot, clock, frames[clock])
+        if clock not in cluster_frames:
+            checker.fail(f"slot {slot}: no merged cluster frame in clock {clock}")
+        elif None in cluster_frames[clock]:
+            checker.fail(f"slot {slot}: merged cluster frame at {clock} has fewer than 12 beats")
+        else:
+            checker.cluster_frame(slot, clock, cluster_frames[clock])
     print(f"gen_chip4: compared {checker.frames} merged frames with the global plane: {checker.jets} "
           f"jets, {checker.complete} lists holding every jet of the region and {checker.truncated} "
           f"lists cut at 12, {checker.fraction_sums} vector sums with fraction bits, "
           f"{checker.suspect_from_lanes} jets suspect from a lane error", flush=True)
+    boundary = sorted(BOUNDARY_COLUMNS & checker.listed_columns)
+    print(f"gen_chip4: compared {checker.cluster_frames} merged cluster frames with the global plane: "
+          f"{checker.clusters} clusters, {checker.cluster_complete} lists holding every cluster of the region, "
+          f"{checker.cluster_truncated[0]} e/gamma and {checker.cluster_truncated[1]} tau lists cut at 12, "
+          f"{checker.cluster_suspect_from_lanes} clusters suspect from a lane error, listed on boundary "
+          f"columns {boundary}", flush=True)
     if checker.frames == 0 or checker.jets == 0:
         checker.fail("nothing was compared")
+    if checker.cluster_frames == 0 or checker.clusters == 0:
+        checker.fail("no cluster was compared")
     if chip.name == "chip4_clean" and (checker.truncated == 0 or checker.fraction_sums == 0):
         checker.fail("no list was cut at 12 or no vector sum had fraction bits")
     if chip.name == "chip4_layer_errors" and checker.suspect_from_lanes == 0:
         checker.fail("no jet was made suspect by a lane error in one layer")
+    if chip.name == "chip4_layer_errors" and (checker.cluster_suspect_from_lanes == 0
+                                              or not all(checker.layer_flags_seen)):
+        checker.fail("no cluster was made suspect by a lane error, or a layer's lane flags were never set")
+    if chip.name == "chip4_clusters" and (0 in checker.cluster_truncated or boundary != sorted(BOUNDARY_COLUMNS)):
+        checker.fail("a list was never cut at 12, or a boundary column held no listed cluster")
     return checker.failures
 
 
@@ -710,24 +1058,33 @@ def main():
 
     # Expected frames of the instances
     frames = []
+    cluster_frames = []
     for p, events in enumerate(every):
         path = os.path.join(args.out_dir, f"events_{p}.txt")
         sfj_events.write(events, path)
         expect = os.path.join(args.out_dir, f"expected_{p}.txt")
         if run([sys.executable, os.path.join(here, "sfj_model.py"), path, expect], f"instance {p} model"):
             return 1
-        frames.append(read_instance_frames(expect))
-        print(f"gen_chip4: instance {p}: {len(frames[p])} frames, "
-              f"{sum(len(b) < BEATS for b in frames[p].values())} cut by reset", flush=True)
+        jets, clusters = read_instance_frames(expect)
+        lengths = [{clock: len(beats) for clock, beats in found.items()} for found in (jets, clusters)]
+        if lengths[0] != lengths[1]:
+            print(f"gen_chip4: ERROR: instance {p}: the cluster frames do not take the clocks of the jet frames",
+                  flush=True)
+            return 1
+        frames.append(jets)
+        cluster_frames.append(clusters)
+        print(f"gen_chip4: instance {p}: {len(jets)} frames and {len(clusters)} cluster frames, "
+              f"{sum(len(b) < BEATS for b in jets.values())} of each cut by reset", flush=True)
 
     # Merger events
     words = merge_words(frames)
+    cluster_words = merge_words(cluster_frames)
     merge_events = os.path.join(args.out_dir, "merge_events.txt")
-    chip.merge.write_file(merge_events, clocks, words,
+    chip.merge.write_file(merge_events, clocks, words, cluster_words,
                           [f"generated by gen_chip4.py --scenario {chip.name} --seed {seed}",
-                           "WORD records are the expected frames of instances 0 to 3"])
-    print(f"gen_chip4: wrote {merge_events}: {clocks} clocks, {len(words)} words, "
-          f"{len(chip.merge.apb)} APB accesses", flush=True)
+                           "WORD and CWORD records are the expected jet and cluster frames of instances 0 to 3"])
+    print(f"gen_chip4: wrote {merge_events}: {clocks} clocks, {len(words)} words, {len(cluster_words)} cluster "
+          f"words, {len(chip.merge.apb)} APB accesses", flush=True)
     if not args.model:
         return 0
 

@@ -10,6 +10,9 @@ module chip4_instance
     output logic [OUT_W-1:0] m_out_data,
     output logic             m_out_valid,
     output logic             m_out_first,
+    output logic [OUT_W-1:0] m_clu_data,
+    output logic             m_clu_valid,
+    output logic             m_clu_first,
     output bit               opened,
     output bit               events_ended,
     output int unsigned      last_clock,
@@ -40,9 +43,6 @@ module chip4_instance
   bit frame_missed;
   bit cluster_frame_missed;
   bit response_missed;
-  logic [OUT_W-1:0] m_clu_data;
-  logic m_clu_valid;
-  logic m_clu_first;
 
   sfj_top u_dut (
       .clk          (clk),

@@ -16,6 +16,9 @@ module tb_chip4;
   logic [INSTANCES*OUT_W-1:0] s_in_data;
   logic [INSTANCES-1:0] s_in_valid;
   logic [INSTANCES-1:0] s_in_first;
+  logic [INSTANCES*OUT_W-1:0] s_clu_data;
+  logic [INSTANCES-1:0] s_clu_valid;
+  logic [INSTANCES-1:0] s_clu_first;
   bit closing = 0;
   bit opened[INSTANCES];
   bit events_ended[INSTANCES];
@@ -35,6 +38,9 @@ module tb_chip4;
         .m_out_data    (s_in_data[OUT_W*p+:OUT_W]),
         .m_out_valid   (s_in_valid[p]),
         .m_out_first   (s_in_first[p]),
+        .m_clu_data    (s_clu_data[OUT_W*p+:OUT_W]),
+        .m_clu_valid   (s_clu_valid[p]),
+        .m_clu_first   (s_clu_first[p]),
         .opened        (opened[p]),
         .events_ended  (events_ended[p]),
         .last_clock    (last_clock[p]),
@@ -51,6 +57,9 @@ module tb_chip4;
   logic [255:0] m_out_data;
   logic m_out_valid;
   logic m_out_first;
+  logic [255:0] m_clu_data;
+  logic m_clu_valid;
+  logic m_clu_first;
   logic s_apb_psel;
   logic s_apb_penable;
   logic s_apb_pwrite;
@@ -68,9 +77,15 @@ module tb_chip4;
       .s_in_data    (s_in_data),
       .s_in_valid   (s_in_valid),
       .s_in_first   (s_in_first),
+      .s_clu_data   (s_clu_data),
+      .s_clu_valid  (s_clu_valid),
+      .s_clu_first  (s_clu_first),
       .m_out_data   (m_out_data),
       .m_out_valid  (m_out_valid),
       .m_out_first  (m_out_first),
+      .m_clu_data   (m_clu_data),
+      .m_clu_valid  (m_clu_valid),
+      .m_clu_first  (m_clu_first),
       .s_apb_psel   (s_apb_psel),
       .s_apb_penable(s_apb_penable),
       .s_apb_pwrite (s_apb_pwrite),
@@ -102,6 +117,9 @@ module tb_chip4;
       .m_out_data   (m_out_data),
       .m_out_valid  (m_out_valid),
       .m_out_first  (m_out_first),
+      .m_clu_data   (m_clu_data),
+      .m_clu_valid  (m_clu_valid),
+      .m_clu_first  (m_clu_first),
       .s_apb_psel   (s_apb_psel),
       .s_apb_penable(s_apb_penable),
       .s_apb_pwrite (s_apb_pwrite),
@@ -124,6 +142,7 @@ module tb_chip4;
   int unsigned reset_last[$];
   int unsigned merge_reset_clocks = 0;
   int unsigned ports_present[INSTANCES] = '{default: 0};
+  int unsigned clusters_present[INSTANCES] = '{default: 0};
 
   // Read CLOCKS and RESET of the merger events; the APB driver reads its own records
   task automatic read_merge_events(input string path);
@@ -186,11 +205,14 @@ module tb_chip4;
     return total;
   endfunction
 
-  // Count the beat 0s on the port pins while the merger runs
+  // Count the beat 0s of both streams on the port pins while the merger runs
   always @(posedge clk)
-    for (int p = 0; p < INSTANCES; p++)
+    for (int p = 0; p < INSTANCES; p++) begin
       if (merge_rst_n && s_in_valid[p] === 1'b1 && s_in_first[p] === 1'b1)
         ports_present[p]++;
+      if (merge_rst_n && s_clu_valid[p] === 1'b1 && s_clu_first[p] === 1'b1)
+        clusters_present[p]++;
+    end
 
   initial begin
     int unsigned clock;
@@ -223,9 +245,10 @@ module tb_chip4;
       if (clock + 1 < clocks && merge_reset_low(clock + 1))
         merge_reset_clocks++;
       if (clock % PROGRESS_CLOCKS == 0 && clock != 0)
-        $display("tb: clock %0d: frames matched %0d %0d %0d %0d, merged beats matched %0d, %0d errors",
+        $display("tb: clock %0d: frames matched %0d %0d %0d %0d, merged beats matched %0d and cluster beats %0d, %0d errors",
                  clock, frames_matched[0], frames_matched[1], frames_matched[2],
-                 frames_matched[3], u_merge_monitor.out_matched, sum_running());
+                 frames_matched[3], u_merge_monitor.out_matched, u_merge_monitor.clu_matched,
+                 sum_running());
       any_fired = watchdog_fired.or();
       if (any_fired || sum_running() >= max_errors) begin
         $display("ERROR: tb: clock %0d: run stopped early", clock);
@@ -250,6 +273,15 @@ module tb_chip4;
     $display("tb: merger: %0d clocks in reset, beat 0 on ports 0 to 3 in %0d, %0d, %0d and %0d clocks out of reset",
              merge_reset_clocks, ports_present[0], ports_present[1], ports_present[2],
              ports_present[3]);
+    $display("tb: merger: cluster beat 0 on ports 0 to 3 in %0d, %0d, %0d and %0d clocks out of reset",
+             clusters_present[0], clusters_present[1], clusters_present[2], clusters_present[3]);
+    for (int p = 0; p < INSTANCES; p++) begin
+      if (clusters_present[p] != ports_present[p]) begin
+        $display("ERROR: tb: port %0d: %0d cluster beat 0s against %0d jet beat 0s", p,
+                 clusters_present[p], ports_present[p]);
+        errors++;
+      end
+    end
 
     total_errors = errors + u_merge_apb.errors + u_merge_monitor.errors;
     for (int p = 0; p < INSTANCES; p++)
