@@ -1,11 +1,7 @@
 // Netlist control output checker
 `timescale 1ns / 1ps
 
-// The cluster frame's controls are checked only where CLUSTER_FRAME is set,
-// because the merger has no such outputs and leaves those ports open.
-module sfj_gate_chk #(
-    parameter bit CLUSTER_FRAME = 1'b0
-) (
+module sfj_gate_chk (
     input wire clk,
     input wire rst_n,
     input wire m_out_valid,
@@ -24,7 +20,8 @@ module sfj_gate_chk #(
 
   wire checking = released || rst_n === 1'b1;
   wire [5:0] controls = {
-    CLUSTER_FRAME ? {m_clu_valid, m_clu_first} : 2'b00,
+    m_clu_valid,
+    m_clu_first,
     m_out_valid,
     m_out_first,
     s_apb_pready,
@@ -56,14 +53,12 @@ module sfj_gate_chk #(
   a_out_first_known :
   assert property (@(posedge clk) checking |-> !$isunknown(m_out_first))
   else $error("gate: m_out_first is %b after reset", $sampled(m_out_first));
-  if (CLUSTER_FRAME) begin : g_cluster_frame
-    a_clu_valid_known :
-    assert property (@(posedge clk) checking |-> !$isunknown(m_clu_valid))
-    else $error("gate: m_clu_valid is %b after reset", $sampled(m_clu_valid));
-    a_clu_first_known :
-    assert property (@(posedge clk) checking |-> !$isunknown(m_clu_first))
-    else $error("gate: m_clu_first is %b after reset", $sampled(m_clu_first));
-  end
+  a_clu_valid_known :
+  assert property (@(posedge clk) checking |-> !$isunknown(m_clu_valid))
+  else $error("gate: m_clu_valid is %b after reset", $sampled(m_clu_valid));
+  a_clu_first_known :
+  assert property (@(posedge clk) checking |-> !$isunknown(m_clu_first))
+  else $error("gate: m_clu_first is %b after reset", $sampled(m_clu_first));
   a_apb_pready_known :
   assert property (@(posedge clk) checking |-> !$isunknown(s_apb_pready))
   else $error("gate: s_apb_pready is %b after reset", $sampled(s_apb_pready));

@@ -5,6 +5,8 @@ bind sfj_merge sfj_gate_chk u_sfj_gate_chk (
     .rst_n        (rst_n),
     .m_out_valid  (m_out_valid),
     .m_out_first  (m_out_first),
+    .m_clu_valid  (m_clu_valid),
+    .m_clu_first  (m_clu_first),
     .s_apb_pready (s_apb_pready),
     .s_apb_pslverr(s_apb_pslverr)
 );

@@ -1,8 +1,6 @@
 // Netlist checker of the instance
 
-bind sfj_top sfj_gate_chk #(
-    .CLUSTER_FRAME(1'b1)
-) u_sfj_gate_chk (
+bind sfj_top sfj_gate_chk u_sfj_gate_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .m_out_valid  (m_out_valid),
