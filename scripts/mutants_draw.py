@@ -90,6 +90,13 @@ FEATURE_SHARES = {
         "sfj_csr": (1, 1),
         "sfj_merge_rx": (1, 0),
     },
+    "merge of the cluster lists": {
+        "sfj_merge_rx": (1, 1),
+        "sfj_merge_sort": (1, 1),
+        "sfj_merge_sum": (0, 1),
+        "sfj_merge_tx": (1, 1),
+        "sfj_merge_csr": (1, 0),
+    },
 }
 
 
