@@ -395,3 +395,57 @@ is in :doc:`interface` and :doc:`microarchitecture`.
      - 28 lanes carry 13,440 bits a crossing, and two layers need 26,880,
        so the lane count doubles.
      - None needed
+
+Merge of the cluster lists
+--------------------------
+
+Revision 2 of the merger, which merges the four instances' cluster lists,
+was checked the same way against the whole design. No serious fault was
+found. The rows below are findings 26 to 28 of that review, and each fix
+is in :doc:`interface`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Four good ports send frames 12 clocks apart. The words "idle or in
+       the last beat of its current slot" start no slot at T+12, because
+       the last beat was T+11, or, read the other way, let a beat 0 at
+       T+11 start a slot of 11 clocks.
+     - low (document)
+     - The cluster frames follow the slot rule of the specification word
+       for word. A slot starts on a jet beat 0 while the merger is idle or
+       exactly 12 clocks after the start of the current slot, and a
+       cluster beat 0 never starts one.
+     - ``merge_clu_random`` (back-to-back frames of both kinds over a long
+       run, every merged cluster frame matched, none lost),
+       ``merge_clu_beat0`` (a cluster beat 0 in clock 11 of a slot is
+       ignored)
+   * - Instance 1 is in reset for a slot. Its jet frame is absent, but a
+       rule that calls every cluster frame that is not included excluded
+       would mark its cluster frame excluded, and both the absent and the
+       excluded cluster counters would count.
+     - low
+     - An excluded cluster frame is present and not included. An absent
+       cluster frame is only absent.
+     - ``merge_clu_absent`` (one instance in reset for a slot: cluster
+       status absent, only ``CLU_ABSENT_CNT`` counts),
+       ``merge_clu_xnum`` (another crossing number: excluded, only
+       ``CLU_EXCL_CNT`` counts)
+   * - Each port sends 2 e/γ entries. The empty entries of port 0 would
+       convert to φg = 10 and 63 - η = 63 and could leave in merged places
+       8 to 11 with φg 10, and the suspect flag of an unsorted list would
+       set bit 27 on empty entries, so the frame would differ from the
+       all-zero convention.
+     - low
+     - An empty entry converts to an all-zero key and payload, and the
+       suspect flag of a bad frame or an unsorted list is set on valid
+       entries only.
+     - ``merge_clu_unsorted`` and ``merge_clu_badcrc`` (lists shorter than
+       12 from every port with an unsorted list and a bad frame, empty
+       merged entries all zero and matched bit for bit), and the
+       all-zero assertion on empty merged entries in the merger's checker

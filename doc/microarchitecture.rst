@@ -601,7 +601,7 @@ rules are in the merger part of :doc:`interface`.
 
 .. code-block:: text
 
-   ports[4] -> merge_rx (entry registers, delay lines, slot, vote, frame CRC) -+-> merge_sort (one network, a size every 2 clocks) -+
+   ports[4] -> merge_rx (entry registers, delay lines, slot, vote, frame CRC) -+-> merge_sort (one network, five lists a slot) -----+
                    ^                                                          +-> merge_sum (sums, counts, MHT, one rounding) -----+-> merge_tx -> out
                    | DELAY                                                    +-> slot status ----------------------------------+
    APB <-> merge_csr (ID, CTRL, STATUS, DELAY, OFFSET, counters) <- slot status
@@ -617,12 +617,16 @@ Unit output          Content                                                 Clo
 ==================== ======================================================= ===================
 rx beat              beat b of the four ports, zeroed where not included     S+b+2
                      or valid low, with the included mask
-rx slot status       present, excluded, bad, halo, crossing, offsets         pulse in S+14
+rx cluster beat      cluster beat b of the four ports, zeroed where the      S+b+2
+                     cluster frame is not included or valid low
+rx slot status       present, excluded, bad, halo, crossing, offsets, and    pulse in S+14
+                     the present, excluded and bad cluster frames
 sort list            merged list of size s, suspect applied                  pulse in S+16+2s
-sum sums and counts  23-bit ET sums and 10-bit counts                        pulse in S+6
+sort cluster list    merged cluster list l (0 e/γ, 1 τ), suspect applied     pulse in S+17+2l
+sum sums and counts  23-bit ET sums, 10-bit jet and cluster counts           pulse in S+6
 sum vectors          rounded MHTx and MHTy, saturated flags                  pulse in S+14
 csr registers        ``STATUS``, counters and offsets of the slot            written in S+16
-tx output            merged beat b                                           S+16+b
+tx output            merged jet and cluster beat b                           S+16+b
 ==================== ======================================================= ===================
 
 Each output of a unit is a register that holds its value until the next
@@ -635,19 +639,24 @@ Unit interfaces
 =============== ============================================================================
 Unit            Ports besides ``clk`` and ``rst_n``
 =============== ============================================================================
-merge_rx        in: ``s_in_data``, ``s_in_valid``, ``s_in_first``, ``s_cfg_delay`` (3 bits a
-                port); out: ``m_beat_valid``, ``m_beat_index``, ``m_beat_data`` (1024),
-                ``m_included``, ``m_status_valid``, ``m_status_present``,
-                ``m_status_excluded``, ``m_status_bad``, ``m_status_halo``,
-                ``m_status_xnum``, ``m_status_offset_valid``, ``m_status_offset`` (4 bits a
-                port)
-merge_sort      in: rx beat, ``s_status_valid``, ``s_status_bad``; out: ``m_list_valid``,
-                ``m_list_size``, ``m_list`` (12 merged jet words)
-merge_sum       in: rx beat; out: ``m_sums_valid``, ``m_etsum`` (3 x 23), ``m_count``
-                (12 x 10, index 4s+k), ``m_mht_valid``, ``m_mht_x``, ``m_mht_y`` (3 x 26),
-                ``m_mht_sat`` (3)
-merge_tx        in: rx beat, rx slot status, sort list, sum outputs; out: ``m_out_data``,
-                ``m_out_valid``, ``m_out_first``
+merge_rx        in: ``s_in_data``, ``s_in_valid``, ``s_in_first``, ``s_clu_data``,
+                ``s_clu_valid``, ``s_clu_first``, ``s_cfg_delay`` (3 bits a port); out:
+                ``m_beat_valid``, ``m_beat_index``, ``m_beat_data`` (1024), ``m_included``,
+                ``m_clu_beat_data`` (1024), ``m_clu_included``, ``m_status_valid``,
+                ``m_status_present``, ``m_status_excluded``, ``m_status_bad``,
+                ``m_status_halo``, ``m_status_xnum``, ``m_status_offset_valid``,
+                ``m_status_offset`` (4 bits a port), ``m_status_clu_present``,
+                ``m_status_clu_excluded``, ``m_status_clu_bad``
+merge_sort      in: rx beat, rx cluster beat, ``s_status_valid``, ``s_status_bad``,
+                ``s_status_clu_bad``; out: ``m_list_valid``, ``m_list_size``, ``m_list``
+                (12 merged jet words), ``m_clu_list_valid``, ``m_clu_list_kind``,
+                ``m_clu_list`` (12 merged cluster words)
+merge_sum       in: rx beat, rx cluster beat; out: ``m_sums_valid``, ``m_etsum`` (3 x 23),
+                ``m_count`` (12 x 10, index 4s+k), ``m_mht_valid``, ``m_mht_x``, ``m_mht_y``
+                (3 x 26), ``m_mht_sat`` (3), ``m_clu_count`` (4 x 10)
+merge_tx        in: rx beat, rx cluster beat, rx slot status, sort lists, sum outputs; out:
+                ``m_out_data``, ``m_out_valid``, ``m_out_first``, ``m_clu_data``,
+                ``m_clu_valid``, ``m_clu_first``
 merge_csr       in: APB, rx slot status; out: APB, ``m_cfg_delay`` (the ``DELAY``
                 registers)
 =============== ============================================================================
@@ -670,18 +679,54 @@ computes at elaboration. The seed is loaded behind beat 11 and while idle,
 so no select sits in front of the trees. The status registers load from
 the CRC, the beat-11 word and the slot registers in S+13.
 
-``sfj_merge_sort`` keeps the used fields of the even list beat and starts
-the network in the clock of the odd one, with the key conversion, the
-first merge level and the order check of each list (11 comparisons a
-port). The network (``sfj_merge_net``) runs the two first merges side by
+The cluster stream of each port has an entry register and delay line of
+its own with the same tap select, so ``DELAY`` moves both frames of a port
+together. The cluster words are zeroed and registered with the jet words,
+so cluster beat b is on ``m_clu_beat_data`` in S+b+2, beside jet beat b,
+and a second set of CRC trees checks them one clock behind. A cluster
+frame is included when its jet frame is included and it carries the jet
+frame's own crossing number, which for an included jet frame is the merged
+one. The number compare therefore runs beside the vote, and only one AND
+gate follows the vote on the way to the cluster zeroing. The cluster
+present, excluded and bad flags load with the jet status. A cluster beat 0
+inside a slot is taken as a plain word and keeps no offset.
+
+Note that a cluster frame must start in the clock of its own jet frame.
+One that starts a clock earlier or later is absent for the slot, and
+``DELAY`` cannot realign it because it moves both streams. The ``DELAY``
+select drives the taps of both lines, two 256-bit words a port, and in
+``make synth TOP=sfj_merge_rx`` the slowest path of the unit runs from it
+into the cluster beat register.
+
+``sfj_merge_sort`` feeds one network five sets a slot, one a clock from
+rx beat 3 to rx beat 7, in this order: jet size 0, the e/γ list, jet size
+1, the τ list and jet size 2. A jet size starts in the clock of its odd
+list beat, with the used fields of the even beat kept from the clock
+before. The cluster beats are held in two registers, one loaded on every
+even beat and one on every odd beat, so the e/γ list (cluster beats 2 and
+3) is complete in the clock of beat 4 and the τ list (beats 4 and 5) in
+that of beat 6. A select in front of the network takes the cluster entries
+on even beats. The key conversion, the select, the first merge level and
+the order check of each list (11 comparisons a port) share the start
+clock, and the one order check serves every set.
+
+A cluster entry is given the jet key {valid, ET, 63 - η, 63 - φg}, with its
+13-bit ET zero-extended to the 14 bits of the jet field, so the same
+comparators order both kinds. Every entry carries three data bits through
+the network: saturated, suspect and isolated, which is zero for jets. The
+side bits carry the set's kind and its order flag.
+
+The network (``sfj_merge_net``) runs the two first merges side by
 side and then the third, each as a first level of 8 compares and
 half-cleaners at distances 8, 4, 2 and 1 pruned to the positions that the
 later levels read (8, 8, 6 and 6 compare-exchanges), so 10 levels of one
 clock and 108 compare-exchanges in all. An entry's port is read back from
 the top two bits of its inverted global column, so no port field travels
 with it. Empty entries enter with their other bits and are cleared beside
-the first compare. The last stage applies the suspect bit and forms the
-merged word. Every comparator is the borrow of one subtraction, built as a
+the first compare. The last stage applies the suspect bit, from the jet
+or the cluster bad ports of the slot, and forms the merged word in the
+list register of its kind, which holds it until the next list of that
+kind. Every comparator is the borrow of one subtraction, built as a
 parallel prefix (``sfj_merge_net_below``).
 
 ``sfj_merge_sum`` adds the ET sums and counts as two pairs and then their
@@ -689,7 +734,9 @@ halves. The vectors of x and y share one pipeline a clock apart: two
 carry-save levels compress the four sign-extended fields, the next clock
 adds the 10 fraction bits and decides the rounding, and a third carry-save
 level folds the fraction carry and the rounding bit into the quotient
-words before their 26-bit addition.
+words before their 26-bit addition. The four cluster counts of lane 0 of
+cluster beat 1 are added in the same two steps as the jet counts, so
+``m_clu_count`` updates with ``m_sums_valid``.
 
 ``sfj_merge_tx`` copies the lane flags of beat 0 at the status pulse,
 because the next slot's beat 0 arrives in that clock, and takes the lists
@@ -698,7 +745,21 @@ register of their own. The output CRC is updated from the beat on the
 pins, and the CRC of beat 11 takes the zero beat 10 as one step of the
 state after beat 9.
 
-``sfj_merge_csr`` copies the request in the setup clock, samples the read
-word there, decides in the first access clock and answers in the second.
-The slot status is copied at the rx pulse and written two clocks later,
-in S+16, together with the counters and offsets.
+The cluster frame is assembled in ``sfj_merge_tx_clu`` from the same beat
+enables, with output registers and a CRC of its own, so it leaves in the
+clocks of the jet frame. The EM and hadronic lane flags of cluster beat 0
+are kept apart for beats 0 and 6 and copied at the status pulse like the
+jet flags. The sort unit holds each cluster list from its pulse until the
+next one, which covers both beats of the list, so the lists are read
+directly and need no register in tx. Beats 7 to 9 are stepped through the
+CRC on the pins like any other beat, and beat 10 is taken ahead as in the
+jet frame.
+
+``sfj_merge_csr`` copies the request in the setup clock, decides in the
+first access clock and answers in the second. In the setup clock it
+samples, for every register group, the word of the addressed port, and it
+picks the group in the decision clock, so a read still returns the values
+of its setup clock while the select before the sampling registers stays
+four words wide. The slot status of both frames is copied at the rx pulse
+and written two clocks later, in S+16, together with the jet and cluster
+counters and the offsets.

@@ -899,8 +899,11 @@ and fails when no cluster was compared. ``chip4_layer_errors`` (seed 79)
 runs four instances and the merger with bad CRCs and trailer markers on the
 EM or the hadronic lane of one column while the other layer is good, on
 core and halo lanes of every instance. The merger folds the two layers of a
-column into one flag, and a flag of either layer in columns 0 to 5 or 22 to
-27 is a halo error of its port. Both tests run in the four-state simulator
+column into one flag in the merged jet frame and keeps them apart in the
+merged cluster frame, and a flag of either layer in columns 0 to 5 or 22 to
+27 is a halo error of its port. Every fourth crossing also has a bad CRC on
+one layer in the reach of its leading cluster, so merged clusters are
+flagged suspect by a lane of one layer. Both tests run in the four-state simulator
 alone, like the other two- and four-instance tests.
 
 Three unit testbenches check the cluster units on their own, each against
@@ -1515,22 +1518,45 @@ Proof                    Unit                  Kind         Depth  Solver       
 ``lmax_spacing``         ``sfj_lmax``          k-induction  8      Yices            101 s (88 s)
 ``lmax_spacing_reach``   ``sfj_lmax``          Cover        20     Yices            238 s (172 s)
 ``lmax_order``           ``sfj_lmax``          k-induction  7      Yices            102-125 s (93-106 s)
-``merge_net_list3``      ``sfj_merge_net``     k-induction  8      Yices            4 s (5 s)
-``merge_net_list4``      ``sfj_merge_net``     k-induction  8      Yices            9 s (12 s)
-``merge_net_list6``      ``sfj_merge_net``     k-induction  10     Bitwuzla         100 s (96 s)
+``merge_net_list3``      ``sfj_merge_net``     k-induction  8      Yices            5 s (5 s)
+``merge_net_list4``      ``sfj_merge_net``     k-induction  8      Yices            17 s (22 s)
+``merge_net_list6``      ``sfj_merge_net``     k-induction  10     Bitwuzla         37 s (49 s)
+``merge_net_schedule``   ``sfj_merge_net``     Cover        18     Yices            3 s (3 s)
 ``lbuf_rows``            ``sfj_lbuf``          Bounded      30     ABC (bmc3)       48-53 s (47-50 s)
 ======================== ===================== ============ ====== ================ =======================
 
 The ``merge_net`` proofs take the merger's network module at lists of 3, 4
-and 6 entries with a 2-bit ET. Four free lists, each assumed sorted, with
-garbage allowed in empty entries and a tag of its own on every entry, enter
-a network of three merges. Each output list must be sorted, every output
-entry must be an input entry with its own key and appear once, an empty
-output must be zero, and no input entry whose key beats an output entry
-may be left out. Lists of 3 and 6 use the padding and the pruning of the
-full size of 12, which lists of 4 do not need. The full size was not
-proved. The same properties run at the full size in every merger
-simulation, in ``sfj_merge_sort_chk``.
+and 6 entries with a 2-bit ET. A set of four free lists can enter in every
+clock, with a free valid bit and four free side bits, so sets follow each
+other back to back as in the merger's slot of five sets (jet size 0, e/γ,
+jet size 1, τ and jet size 2). Every entry carries three free data bits
+right above its key, as a cluster entry does, and a tag of its own above
+them, so the network's ``DATA_W`` in the proof is 3 plus the width of the
+tag. The lists of a set are assumed sorted only when a free order bit of
+the set is high, and empty entries may hold garbage. Once the pipeline has
+filled, every output is compared in every clock with the set that entered
+``2 * levels_of(LIST)`` clocks before it, 6 clocks for lists of 3 and 4
+and 8 for lists of 6. The valid and side bits must be that set's, every
+valid output entry must be an entry of that set with its own key and data
+bits and must appear once, and an empty output must be all zero. For a set
+in order, the output must also be sorted, and no input entry whose key
+beats an output entry may be left out. Lists of 3 and 6 use the padding and
+the pruning of the full size of 12, which lists of 4 do not need. The full
+size was not proved. The same properties run at the full size in every
+merger simulation, in ``sfj_merge_sort_chk``.
+
+Because the valid and side bits are free, the proofs hold for the slot of
+five sets as for any other sequence. The cover ``merge_net_schedule``
+shows that this shape is reachable under the assumptions, with lists of 6.
+It needs an idle clock, five valid sets in order whose side values name
+the five lists and whose valid entries carry the third data bit in the two
+cluster sets only, and another idle clock, seen at the input and again
+exactly 8 clocks later at the output. It reaches the shape at step 15.
+Since the two shapes must line up, the cover cannot be reached when the
+network shifts the side bits against the entries. The four ``merge_net``
+rows were measured with ``python3 dv/formal/run_formal.py --jobs 2 --only
+merge_net_list3 merge_net_list4 merge_net_list6 merge_net_schedule``, which
+passed the four and their six test bugs in 45 s at a load of 10 to 11.
 
 The run times in the tables come from one run of ``make formal JOBS=2``,
 which passed all 23 proofs and 11 test bugs in 1,693 s, with 2,578 s of
@@ -1906,17 +1932,29 @@ Bug                      Change in the copy                           Proof that
                          of the crossing before
 ======================== ============================================ ============================== ==============
 
-Two more deliberate test bugs break the merger's network:
+Six more deliberate test bugs break the merger's network:
 
-=============================== ========================================= ==================== ==============
-Bug                             Change in the copy                        Proof that fails     Run time (CPU)
-=============================== ========================================= ==================== ==============
-``merge_net_rising_distance``   The half-cleaner distances of a merge run ``merge_net_list4``  4 s (3 s)
-                                upward instead of downward
-``merge_net_empty_not_cleared`` The first level keeps an empty second     ``merge_net_list3``  3 s (3 s)
-                                entry with its garbage instead of
-                                clearing it
-=============================== ========================================= ==================== ==============
+================================= ========================================= ====================== ==============
+Bug                               Change in the copy                        Proof that fails       Run time (CPU)
+================================= ========================================= ====================== ==============
+``merge_net_rising_distance``     The half-cleaner distances of a merge run ``merge_net_list4``    3 s (2 s)
+                                  upward instead of downward
+``merge_net_empty_not_cleared``   The first level keeps an empty second     ``merge_net_list3``    3 s (3 s)
+                                  entry with its garbage instead of
+                                  clearing it
+``merge_net_side_early``          The side bits leave one clock early,      ``merge_net_list4``    3 s (2 s)
+                                  beside the entries of the set ahead of
+                                  theirs
+``merge_net_side_early_schedule`` The same change as                        ``merge_net_schedule`` 3 s (2 s)
+                                  ``merge_net_side_early``
+``merge_net_data_bit_dropped``    A half-cleaner level clears data bit 2    ``merge_net_list6``    11 s (8 s)
+                                  (the isolated bit of a cluster entry) of
+                                  the entry that it sends to the higher
+                                  position
+``merge_net_entry_early``         A half-cleaner level passes its input     ``merge_net_list3``    2 s (1 s)
+                                  entry 0 on unregistered, so it leaves one
+                                  clock early in the set ahead of its own
+================================= ========================================= ====================== ==============
 
 Running the proofs
 ~~~~~~~~~~~~~~~~~~
@@ -2225,8 +2263,9 @@ Results
 ``make mutants`` in the CI run recorded in the README killed all 59
 mutants that it runs, in the four-state simulator. ``m027`` and ``m043``
 were not run (waived), and ``m048``, ``m068`` and ``m076`` were not run
-because they are proved equivalent. The paragraphs below give the history
-of the table. In the CI run of release 1.0, 31 mutants were killed, and
+because they are proved equivalent. ``m077`` to ``m084`` were drawn after
+that run (see Merge of the cluster lists below). The paragraphs below give
+the history of the table. In the CI run of release 1.0, 31 mutants were killed, and
 six rows then left the table because the RTL no longer holds their
 line: ``m022`` and ``m024`` (the calibration bin and the merge restart were
 rewritten), ``m016`` and ``m018`` (the pileup prefix restart became a
@@ -2449,13 +2488,118 @@ the earlier shares that still runs was killed by its own test, and each
 of their lines was found by its text. ``m027`` and ``m043`` stay waived,
 and ``m048``, ``m068`` and ``m076`` are proved equivalent.
 
+Merge of the cluster lists
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Revision 2 of the merger also merges the cluster frames of the four
+instances, which changed all five merger units. ``scripts/mutants_draw.py``
+gives each of them a further share on top of its earlier ones:
+
+==================== ======= ====
+Unit                 Control Data
+==================== ======= ====
+``sfj_merge_rx``     1       1
+``sfj_merge_sort``   1       1
+``sfj_merge_sum``    0       1
+``sfj_merge_tx``     1       1
+``sfj_merge_csr``    1       0
+==================== ======= ====
+
+A unit's lines are drawn from the files of its file list.
+``rtl/sfj_merge_tx.f`` holds the cluster frame ``sfj_merge_tx_clu.v``
+beside ``sfj_merge_tx.v`` and the CRC step ``sfj_merge_crc.v``. The
+receiver's list holds the CRC step too, so a fault in that file reaches
+every CRC of the merger, in the receiver and in the output unit.
+
+No row left the table. ``scripts/mutants_draw.py``, run as
+``make mutants-draw`` runs it, drew ``m077`` to ``m084``, four in control
+logic and four in data. Before any run, each new row was given the
+shortest merger test that was expected to kill it, in place of the unit's
+default test. ``merge_badcrc`` is the shortest
+merger test at 373 clocks, and it sends a random cluster frame beside every
+jet frame.
+
+======== ================================ ============================================ ====================
+Mutant   Line                             Behaviour that the fault changes             Outcome
+======== ================================ ============================================ ====================
+``m077`` ``sfj_merge_rx.v`` cluster       The missing cluster words are kept from the  Killed by
+         missing words                    last step alone, so a frame whose valid      ``merge_clu_badcrc``
+                                          falls in one inner beat is not bad
+``m078`` ``sfj_merge_crc.v`` CRC input    The state is ORed into the data instead of   Killed by
+                                          XORed, so every CRC of the merger is wrong   ``merge_badcrc``
+``m079`` ``sfj_merge_net_merge.v``        The first merges clear every entry, not      Killed by
+         empty entries                    only the empty ones                          ``merge_badcrc``
+``m080`` ``sfj_merge_sort.v`` cluster     A merged cluster word is suspect only when   Killed by
+         suspect                          its own suspect bit and a bad frame meet     ``merge_badcrc``
+``m081`` ``sfj_merge_sum.v`` rounding     An even quotient whose sum word has bit 0    Killed by
+                                          set counts as odd, so an exact half rounds   ``merge_extremes``
+                                          up
+``m082`` ``sfj_merge_tx_clu.v`` flag      The cluster lane flags are copied from       Killed by
+         copy                             every cluster beat but beat 0                ``merge_badcrc``
+``m083`` ``sfj_merge_tx.v`` header        Every unused bit of the merged jet header    Killed by
+                                          beat is one                                  ``merge_badcrc``
+``m084`` ``sfj_merge_csr.v`` page decode  No address of page 0 decodes, so a register  Killed by
+                                          read ends with ``PSLVERR``                   ``merge_badcrc``
+======== ================================ ============================================ ====================
+
+The rows of the earlier merger shares keep their tests. All but ``m044``
+are on lines that moved in the new RTL, and the runner found each of them
+by its text:
+
+======== ============================ ============= ========
+Mutant   File                         Line at draw  Line now
+======== ============================ ============= ========
+``m041`` ``sfj_merge_rx.v``           134           177
+``m042`` ``sfj_merge_rx.v``           163           206
+``m043`` ``sfj_merge_sort.v``         80            115
+``m044`` ``sfj_merge_net_below.v``    25            25
+``m045`` ``sfj_merge_sum.v``          171           185
+``m046`` ``sfj_merge_tx.v``           119           136
+``m047`` ``sfj_merge_csr.v``          189           232
+``m048`` ``sfj_merge_csr.v``          146           174
+``m075`` ``sfj_merge_rx.v``           212           251
+======== ============================ ============= ========
+
+Results
+^^^^^^^
+
+The merger's rows were run on their own, with a units file that lists the
+five merger units and nothing else:
+
+.. code-block:: sh
+
+   python3 scripts/mutants_run.py --units merge_units.txt --out build/mutants --jobs 2
+
+The runner ran 15 mutants in 8 s at two jobs in the four-state simulator
+and killed every one with the test of its row, each in about a second. The
+six tests that the rows name passed on the design just before. ``m043``
+(waived) and ``m048`` (equivalent) were not run. ``m048`` was proved again
+on the new RTL with ``python3 dv/mutants/eqy/prove.py m048`` in about 1 s,
+and the script still ends unproven on a copy that inverts the port select
+of the loop.
+
+``m043`` stays waived, and its reason still holds for the new
+``sfj_merge_sort.v``. ``held_reg`` reaches the network only in the clocks
+of jet beats 3, 5 and 7, which the receiver always sends one clock after
+beats 2, 4 and 6. The sets of beats 4 and 6 take the held cluster words
+instead. As a probe, the mutant was also run against nine merger tests
+(``merge_random``, ``merge_clu_random``, ``merge_reset``,
+``merge_clu_reset``, ``merge_beat0_inside``, ``merge_clu_beat0``,
+``merge_gaps``, ``merge_unsorted`` and ``merge_clu_unsorted``) and survived
+each, which supports the reason but proves nothing.
+
+``make mutants`` now runs 67 mutants. The full run with ``m077`` to
+``m084`` has not been made, so the figures of the CI run above do not
+include them.
+
 Merger
 ------
 
 ``sfj_merge`` is verified at its own top level by the testbench
-``tb_merge`` (``dv/merge``). It drives the four ports and the APB port from
-an events file and compares every output beat and every APB response with
-an expected file from the merger model, ``dv/model/sfm_model.py``. Both
+``tb_merge`` (``dv/merge``). It drives the four ports, each with its jet
+and its cluster stream, and the APB port from an events file, and compares
+every beat of both merged frames and every APB response with an expected
+file from the merger model, ``dv/model/sfm_model.py``. Both
 formats are given below. A second script, ``dv/model/sfm_check.py``, checks the expected file against
 the events file on its own, so that a fault shared by the model and the
 design is still found.
@@ -2467,11 +2611,13 @@ Testbench
 Module                    Role
 ========================= ==============================================================
 ``tb_merge``              Clock, ``sfj_merge``, ``RESET`` and ``CLOCKS`` records, report
-``tb_merge_port_driver``  Drives the ``WORD`` records of the four ports clock by clock
+``tb_merge_port_driver``  Drives the ``WORD`` and ``CWORD`` records of the four ports
+                          clock by clock
 ``tb_merge_apb_driver``   APB4 master for the ``APB`` records, which drops a transfer
                           when ``rst_n`` is low
-``tb_merge_monitor``      Compares the outputs with the ``OUT`` and ``APB`` records of
-                          the expected file and checks the frame rules on its own
+``tb_merge_monitor``      Compares the outputs with the ``OUT``, ``CLU`` and ``APB``
+                          records of the expected file and checks the frame rules on
+                          its own
 ``tb_merge_watchdog``     Ends a run that passes its clock limit
 ========================= ==============================================================
 
@@ -2483,7 +2629,13 @@ at rising edge t. Besides the comparison, the monitor fails a run on
 cut it, a merged frame within 16 clocks of a reset, a bit that the frame
 layout leaves unused, an empty jet word that is not zero, a wrong CRC in
 beat 11, and ``s_apb_pready`` outside an access phase or while ``rst_n``
-is low. ``tb_merge`` prints no ``tb: cover`` lines.
+is low. For the merged cluster frame it fails a run on ``m_clu_valid`` or
+``m_clu_first`` that differs from ``m_out_valid`` or ``m_out_first`` in any
+clock, nonzero ``m_clu_data`` while ``m_clu_valid`` is low, an unused bit
+that is set, an empty cluster word that is not zero and a wrong CRC in beat
+11. An ``OUT`` record without a ``CLU`` record in the same clock, or an
+expected file with ``OUT`` records and no ``CLU`` record, fails the run.
+``tb_merge`` prints no ``tb: cover`` lines.
 
 The run ends with ``TEST PASSED <name>`` only when the testbench found no
 error and no assertion of the checkers bound into the merger failed.
@@ -2510,6 +2662,7 @@ Record of ``merge_events.txt`` Meaning
 ``RESET t0 t1``                ``rst_n`` is low in clocks t0 to t1; the first is ``RESET 0 k``
 ``WORD t p v f HEX``           The pins of port p in clock t: valid v, first f and 64 hex
                                digits of data; a port and clock not listed is all zero
+``CWORD t p v f HEX``          The cluster pins of port p in clock t, placed the same way
 ``APB t R ADDR``               A read with its setup phase in clock t
 ``APB t W ADDR DATA STRB``     A write with its setup phase in clock t
 ============================== ==============================================================
@@ -2526,7 +2679,10 @@ Record of ``merge_expected.txt`` Meaning
 ``APB t R DATA ERR``             A read completes in clock t with ``prdata`` and
                                  ``pslverr``; ``pready`` is low in every clock not listed
 ``APB t W ERR``                  A write completes in clock t
-``LAT S``                        A slot started in clock S, so a merged beat 0 follows in
+``CLU t F HEX``                  ``m_clu_valid`` is high in clock t, with ``m_clu_first`` F
+                                 and the data; listed in exactly the clocks of the ``OUT``
+                                 records
+``LAT S``                        A slot started in clock S, so both merged beats 0 follow in
                                  S+16
 ================================ ============================================================
 
@@ -2541,6 +2697,11 @@ a plain sort of the 48 entries for lists that are in order and a
 membership check for lists that are not, and exact fractions for the
 vectors, and checks that every access has one response two clocks after
 its setup and that ``ID`` and ``STATUS`` reads match the frame headers.
+For the cluster frames it rebuilds presence, inclusion and bad frames from
+the ``CWORD`` records, sorts the up to 48 valid entries of each cluster
+list plainly by ET, row and global column, and recomputes the counts, the
+flags of both layers, the CRC with zlib, ``CLU_STATUS`` and the cluster
+counters.
 ``gen_merge.py --model`` runs both and fails when either does.
 
 Tests
@@ -2582,6 +2743,35 @@ Test                     Stimulus
 ``merge_registers``      Reset values, unmapped and read-only addresses, address bits
                          1:0, ``DELAY`` with every strobe pattern, ``CTRL`` writes that
                          do not clear
+``merge_clu_random``     2,000 slots of random sorted cluster lists of every length 0
+                         to 12, counts up to 255, ties on ET across ports, cluster
+                         faults at random, most slots back to back
+``merge_clu_absent``     A cluster frame absent beside a good jet frame, a cluster
+                         frame beside an absent jet frame, a port that sends neither
+``merge_clu_xnum``       A cluster frame with another crossing number, and a good
+                         cluster frame beside an excluded jet frame
+``merge_clu_badcrc``     A bad cluster CRC, the cluster valid falling in each of
+                         beats 1 to 11, a bad or cut jet frame beside a good cluster
+                         frame, short lists beside a bad frame
+``merge_clu_unsorted``   An unsorted e/γ list and an unsorted τ list on each port,
+                         with short lists
+``merge_clu_beat0``      A cluster beat 0 in each of S+1 to S+11 and in a clock
+                         without a slot
+``merge_clu_offset``     Ports late by 1 to 7 clocks on both streams, with ``DELAY``
+                         unset and then set
+``merge_clu_counters``   ``CNT_CLEAR`` meeting a cluster counter increment, the
+                         cluster counters and ``CLU_STATUS`` read after each update
+``merge_clu_reset``      Resets inside slots with cluster frames, and an access in
+                         the first clock after each
+======================== ==============================================================
+
+Every other merger test sends a random sorted cluster frame beside each jet
+frame, in the same clocks, from a random generator of its own, so its jet
+frames are those of revision 1.
+
+======================== ==============================================================
+Test                     Stimulus
+======================== ==============================================================
 ======================== ==============================================================
 
 Checkers
@@ -2620,6 +2810,14 @@ Assertion                        Rule
                                  order when every included port's list of that size is in
                                  order
 ``a_list_empty_zero``            An empty merged entry is zero
+``a_clu_with_out``               ``m_clu_valid`` and ``m_clu_first`` equal ``m_out_valid``
+                                 and ``m_out_first``
+``a_clu_idle_zero``              ``m_clu_data`` is zero while ``m_clu_valid`` is low
+``a_clu_unused_zero``            The bits that the merged cluster frame leaves unused are zero
+``a_clu_list_empty_zero``        An empty merged cluster entry is zero
+``a_clu_list_sorted``            The 12 entries of a merged cluster list are in
+                                 non-increasing key order unless every valid entry of it is
+                                 suspect
 ``a_mht_rounded``                The rounded vectors equal the sums of the receiver beats,
                                  rounded to nearest with ties to even
 ``a_mht_saturated``              The saturated flags are the OR of the ports' flags
@@ -2633,7 +2831,11 @@ The order of a port's list is computed from the sorter's input beats,
 where the words of ports that are not included are already zero, so only
 included ports count. The keys are converted as in the specification,
 with the global column taken from the port number. Counter saturation is
-checked in the register block's own checker.
+checked in the register block's own checker. ``a_clu_list_sorted`` reads
+the merged cluster frame on the pins, so it skips a list whose valid
+entries are all suspect for any reason, and only the comparison with the
+model checks that the order flag is set exactly when a list is out of
+order.
 
 Merger cover points
 ~~~~~~~~~~~~~~~~~~~
@@ -2705,6 +2907,58 @@ port alone. The two layer points read the flag lanes of each port's beat 0 at
 the receiver, where bit c is the EM lane and bit 32+c the hadronic lane of
 column c.
 
+The cluster points of revision 2 are in the same module:
+
+========================= ================================================================================================ ======================
+Point                     Reached when                                                                                     Test that hits it
+========================= ================================================================================================ ======================
+``c_clu_absent_jet_good`` A port's jet frame is included and good while its cluster frame is absent                        ``merge_clu_absent``
+``c_clu_jet_absent``      A port's cluster frame is present while its jet frame is absent                                  ``merge_clu_absent``
+``c_clu_xnum``            An included jet frame's cluster frame carries another crossing number                            ``merge_clu_xnum``
+``c_clu_jet_excluded``    A port's jet frame is excluded while its cluster frame is present and good                       ``merge_clu_xnum``
+``c_clu_bad_crc``         An included cluster frame's CRC differs although its valid stayed high                           ``merge_clu_badcrc``
+``c_clu_valid_fall_b1``   The cluster valid of a present port falls in beat 1                                              ``merge_clu_badcrc``
+``c_clu_valid_fall_b2``   The cluster valid of a present port falls in beat 2                                              ``merge_clu_badcrc``
+``c_clu_valid_fall_b3``   The cluster valid of a present port falls in beat 3                                              ``merge_clu_badcrc``
+``c_clu_valid_fall_b4``   The cluster valid of a present port falls in beat 4                                              ``merge_clu_badcrc``
+``c_clu_valid_fall_b5``   The cluster valid of a present port falls in beat 5                                              ``merge_clu_badcrc``
+``c_clu_valid_fall_b6``   The cluster valid of a present port falls in beat 6                                              ``merge_clu_badcrc``
+``c_clu_valid_fall_b7``   The cluster valid of a present port falls in beat 7                                              ``merge_clu_badcrc``
+``c_clu_valid_fall_b8``   The cluster valid of a present port falls in beat 8                                              ``merge_clu_badcrc``
+``c_clu_valid_fall_b9``   The cluster valid of a present port falls in beat 9                                              ``merge_clu_badcrc``
+``c_clu_valid_fall_b10``  The cluster valid of a present port falls in beat 10                                             ``merge_clu_badcrc``
+``c_clu_valid_fall_b11``  The cluster valid of a present port falls in beat 11                                             ``merge_clu_badcrc``
+``c_clu_jet_bad``         A port's jet frame is bad while its cluster frame is included and good                           ``merge_clu_badcrc``
+``c_clu_short_bad``       A merged cluster list has an empty entry in a slot with a bad cluster frame                      ``merge_clu_badcrc``
+``c_clu_unsorted_eg``     An included cluster frame's e/γ list is out of order                                             ``merge_clu_unsorted``
+``c_clu_unsorted_tau``    An included cluster frame's τ list is out of order                                               ``merge_clu_unsorted``
+``c_clu_short_unsorted``  A merged cluster list has an empty entry while that list of an included port is out of order     ``merge_clu_unsorted``
+``c_clu_tie_ports``       Neighbours in a merged cluster list have equal ET and come from two ports                        ``merge_clu_random``
+``c_clu_back_to_back``    A slot with cluster frames starts 12 clocks after a slot with cluster frames                     ``merge_clu_random``
+``c_clu_beat0_s11``       A cluster beat 0 arrives in S+11                                                                 ``merge_clu_beat0``
+``c_clu_beat0_inside``    A cluster beat 0 arrives in S+1 to S+10                                                          ``merge_clu_beat0``
+``c_clu_beat0_no_slot``   A cluster beat 0 arrives in a clock in which no slot starts or runs                              ``merge_clu_beat0``
+``c_clu_offset_1``        A port's jet and cluster beat 0 both arrive at offset 1                                          ``merge_clu_offset``
+``c_clu_offset_2``        A port's jet and cluster beat 0 both arrive at offset 2                                          ``merge_clu_offset``
+``c_clu_offset_3``        A port's jet and cluster beat 0 both arrive at offset 3                                          ``merge_clu_offset``
+``c_clu_offset_4``        A port's jet and cluster beat 0 both arrive at offset 4                                          ``merge_clu_offset``
+``c_clu_offset_5``        A port's jet and cluster beat 0 both arrive at offset 5                                          ``merge_clu_offset``
+``c_clu_offset_6``        A port's jet and cluster beat 0 both arrive at offset 6                                          ``merge_clu_offset``
+``c_clu_offset_7``        A port's jet and cluster beat 0 both arrive at offset 7                                          ``merge_clu_offset``
+``c_clu_count_clear``     A ``CNT_CLEAR`` write completes in S+15 of a slot that counts a cluster event                    ``merge_clu_counters``
+``c_clu_reset_in_slot``   A reset starts inside a slot with a present cluster frame                                        ``merge_clu_reset``
+``c_clu_apb_after_reset`` After such a reset, an access with its setup phase in the first clock completes                  ``merge_clu_reset``
+========================= ================================================================================================ ======================
+
+The cluster points rebuild each port's delayed cluster stream from the pins
+and the ``DELAY`` registers, as the slot points do for the jet stream, and
+take the jet status and the merged crossing number from beat 0 of the
+merged jet frame in S+16. A cluster frame counts as included when its jet
+frame is present and not excluded and its crossing number equals the merged
+one, and as good when its CRC matches and its valid stayed high in beats 1
+to 11. ``c_clu_back_to_back`` is reached by almost every test and says
+little on its own.
+
 Running the merger tests and coverage
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2729,18 +2983,25 @@ Four instances and the merger
 
 ``tb_chip4`` connects four ``sfj_top`` instances to one ``sfj_merge``, each
 instance's ``m_out_data``, ``m_out_valid`` and ``m_out_first`` driving its
-port. Instance p covers global core columns 16p to 16p+15 of a plane of 64
+port and its ``m_clu_data``, ``m_clu_valid`` and ``m_clu_first`` driving
+the cluster inputs of the same port. Instance p covers global core columns 16p to 16p+15 of a plane of 64
 by 40 towers, and its sector column c is global column 16p - 6 + c, so
 global columns -6 to -1 and 64 to 69 are the outer halos of instances 0 and
 3. ``dv/model/gen_chip4.py`` draws the global plane, writes the event file
 of each instance and runs the instance model on it, turns the four
-instances' expected frames, at their clocks, into the ``WORD`` records of a
-merger events file with the merger's own reset and ``DELAY`` writes, and
+instances' expected jet and cluster frames, at their clocks, into the
+``WORD`` and ``CWORD`` records of a merger events file with the merger's own reset and ``DELAY`` writes, and
 runs the merger model and its independent check on that file. It also
 checks the merged frames against an answer taken from the global plane
 alone: each size's list is the best 12 jets of the region, and the sums,
 counts, rounded vectors, present and bad bits and crossing numbers agree,
-with every merged frame 16 clocks after the latest instance's beat 0.
+with every merged frame 16 clocks after the latest instance's beat 0. The
+merged cluster frames are checked the same way: each list is the best 12
+clusters of the region, found by the cluster definitions of the two-instance
+check on the plane, core anchors only, with the global column, sorted with
+plain Python integers. The four counts, the header bits, the EM flags of
+beat 0, the hadronic flags of beat 6, the unused lanes and the CRC are
+compared as well, and both merged frames must leave in the same clocks.
 
 The bench drives each instance with the lane, TTC and APB models of
 ``tb_top`` (``dv/tb/chip4_instance.sv``), compares each instance's frames
@@ -2765,12 +3026,23 @@ Test                    Seed  Stimulus
                               ports' ``DELAY`` set to 3
 ``chip4_delay_1``       76    Instance 1 late by 1 clock
 ``chip4_delay_7``       77    Instance 3 late by 7 clocks
+``chip4_layer_errors``  79    Lane faults in one layer only, with a one-layer bad CRC in
+                              the reach of the leading cluster in every fourth crossing
+``chip4_clusters``      75    Five directed crossings with clusters at anchors 5, 6, 21
+                              and 22 of every instance, ties across every boundary, 16
+                              e/γ and 32 τ candidates in one crossing, broken isolation,
+                              saturated and bad towers, then 12 random two-layer crossings
 ======================= ===== =============================================================
 
 An instance that is reset stays unlocked, so its port is bad in the slot
 that its reset cuts and absent after. The tests swap in missing-HT tables
 (each instance with its own 16 columns), sum and count thresholds at the
 lock, so the merged sums and vectors are not trivial. They run in the
-four-state simulator alone, at 40 to 70 s a run on a loaded machine: a
+four-state simulator alone, at 40 to 70 s a run on a loaded machine. Every
+test reads ``CLU_STATUS`` and the cluster counters of the merger, which
+only the merger model predicts. An excluded cluster frame never occurs at
+this level, because the instances never slip a crossing, and a bad cluster
+frame only in a slot cut by a reset, so both are left to the ``merge_clu``
+tests. Verilator is not used for them: a
 Verilator build of four instances had produced no C++ after 12 minutes at
 two jobs and used about 10 GB.
