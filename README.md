@@ -13,18 +13,24 @@ e/γ and τ candidates on the EM and hadronic layers apart and sends the
 twelve leading of each, with their counts, in a cluster frame in the same
 clocks. It has no back-pressure anywhere.
 
-A companion block, `sfj_merge`, takes the output frames of four instances
-and sends one frame for the whole region of 64 × 40 towers a constant 16
-clocks after the latest instance's frame: the twelve leading jets of each
-size over the four cores, the summed ET sums and counts, the missing HT
-rounded once, and the error flags of every instance.
+A companion block, `sfj_merge`, takes the jet and cluster frames of four
+instances and sends one frame of each kind for the whole region of 64 × 40
+towers a constant 16 clocks after the latest instance's frame. The merged
+jet frame carries the twelve leading jets of each size over the four
+cores, the summed ET sums and counts, the missing HT rounded once, and the
+error flags of every instance. The merged cluster frame, sent in the same
+clocks, carries the twelve leading e/γ and τ candidates over the four
+cores, the summed cluster counts and the lane flags of both layers. This
+is revision 2 of the merger (`ID` 0x53464D02).
 
 Release 1.0 is revision 1 in the low byte of the `ID` register and is
 commit 054fdc1. Revision 2 adds the missing-HT vector sum of each size
 and its two column tables, and revision 3 a programmable window height per
-size. This RTL is revision 4, which takes two-layer lanes and adds the e/γ
-and τ clustering and the cluster frame. The figures below were measured on
-this RTL. Units whose RTL did not change keep the layout figures of the
+size. This RTL is revision 4 of the instance, which takes two-layer lanes
+and adds the e/γ and τ clustering and the cluster frame, with revision 2
+of the merger, which merges the cluster frames. The figures below were
+measured on this RTL. The instance's RTL is unchanged since its figures
+were measured. Units whose RTL did not change keep the layout figures of the
 revision that last changed them, and the figures of release 1.0 are kept
 in their own section further down.
 
@@ -81,16 +87,21 @@ in their own section further down.
   merge network for the three sizes with an order check of every list,
   exact vector sums rounded once to nearest even, and its own APB4
   registers with saturating per-port counters. It takes a column's lane
-  flags from both layers of an instance.
+  flags from both layers of an instance. Revision 2 delays each port's
+  cluster frame with its jet frame, includes it beside an included jet
+  frame of the merged crossing, checks its CRC, merges the e/γ and τ lists
+  in the same network, a set a clock from beat 3 to beat 7, sums the
+  cluster counts and sends the merged cluster frame with its own CRC, with
+  per-port counters of absent, excluded and bad cluster frames.
 - APB4 registers with double-buffered configuration that swaps at an orbit
   marker under a common `swap_enable` input, error counters for the 56
   lanes, latency measurement, and an 8-crossing spy of the 56 input lanes
   and both output frames with playback.
 
 ```
- inst0..3 out[4 x 256] -> merge rx (entry, delay lines, slot, vote, frame CRC) -+-> merge sort (one network, a size every 2 clocks) -+
-                                ^ DELAY                                          +-> merge sum (sums, counts, MHT, one rounding) -----+-> merge tx -> out[4]
- APB <-----> merge csr (ID, CTRL, STATUS, DELAY, OFFSET, counters) <- slot status
+ inst0..3 out[4 x 256] -+-> merge rx (entry, delay lines, slot, vote, frame CRCs) -+-> merge sort (one network, five lists a slot) ----+-> merge tx -> out[4]
+ inst0..3 clu[4 x 256] -+           ^ DELAY                                        +-> merge sum (sums, counts, MHT, cluster counts) --+            -> clu[4]
+ APB <-----> merge csr (ID, CTRL, STATUS, CLU_STATUS, DELAY, OFFSET, counters) <- slot status
 ```
 
 The interface, every register and the bit-exact arithmetic of the instance
@@ -151,13 +162,13 @@ with its reason, in [dv/tests/known_issues.txt](dv/tests/known_issues.txt).
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Latency, delayed beat 0 to merged beat 0 | 16 clocks in every slot of the 14 merger tests (66,334 frames) and the 8 four-instance tests, checked in every slot by the monitor and by `a_out_latency` | constant, at most 16 | `make test` (`merge_*`, `chip4_*`) |
-| Merged lists, sums, counts and rounded vectors | every frame equal bit for bit to the merger model, whose frames the independent check confirms with a plain sort of the 48 entries and Python integers | the 12 leading entries, exact sums and one rounding | `make test` |
-| Whole merger at 480 MHz, slow ASAP7 corner | worst slack +823.4 ps, no failing endpoint; 74,055 cells, built for speed; two runs on the same RTL wrote the same netlist | no negative slack | `make synth TOP=sfj_merge` |
-| Layout of the whole merger, slow and fast corner | 89,023 cells on a 154.1 um die, setup +616.8 / +804.7 ps, hold +36.8 / +7.6 ps, every net routed, no router DRC or antenna violation, routed netlist proved equal to its RTL | every net routed, no violation, no negative slack, equivalent | `make pnr PNR_UNITS=sfj_merge` |
-| Synthesized netlist from X | `merge_basic` passes on the speed-goal netlist, 240 beats and 27 responses match, every control output known on all 401 clocks after reset | one merger test passes, control outputs known after reset | `make gatesim TOP=sfj_merge` after `make synth TOP=sfj_merge` |
-| Line and branch coverage of the merger RTL, cover points | 88 of 88 lines, 110 of 110 branches, 46 of 46 cover points; 23 points of functions that run only at elaboration are excluded, each with its reason | 90%, every cover point hit | `make coverage` |
-| Merge network proof | sorted, every output an input, none better left out, by k-induction at lists of 3, 4 and 6 with a 2-bit ET | a proof at a reduced size | `make formal` |
+| Latency, delayed beat 0 to merged beat 0 | 16 clocks for both merged frames in every slot of the 23 merger tests (68,600 frames of each kind) and the 9 four-instance tests, checked in every slot by the monitor and by `a_out_latency` and `a_clu_with_out` | constant, at most 16 | `make test` (`merge_*`, `chip4_*`) |
+| Merged lists, sums, counts and rounded vectors | every jet and cluster frame equal bit for bit to the merger model, whose frames the independent check confirms with a plain sort of the 48 entries of each list and Python integers; the four-instance tests also compare both merged frames with the jets and clusters of the whole 64-column region | the 12 leading entries, exact sums and one rounding | `make test` |
+| Whole merger at 480 MHz, slow ASAP7 corner | worst slack +731.7 ps, no failing endpoint; 121,684 cells, 31,657 of them registers, built for speed; two runs on the same RTL wrote the same netlist | no negative slack | `make synth TOP=sfj_merge` |
+| Layout of the whole merger, slow and fast corner | 151,758 cells on a 197.8 um die, setup +496.8 / +750.0 ps, hold +37.6 / +7.2 ps, every net routed, no router DRC or antenna violation, routed netlist proved equal to its RTL | every net routed, no violation, no negative slack, equivalent | `make pnr PNR_UNITS=sfj_merge` |
+| Synthesized netlist from X | `merge_basic` passes on the speed-goal netlist, 240 beats of each merged frame and 40 responses match, all six control outputs known on all 440 clocks after reset | one merger test passes, control outputs known after reset | `make gatesim TOP=sfj_merge` after `make synth TOP=sfj_merge` |
+| Line and branch coverage of the merger RTL, cover points | 115 of 115 lines, 138 of 138 branches, 82 of 82 cover points; 23 points of functions that run only at elaboration are excluded, each with its reason | 90%, every cover point hit | `make coverage` |
+| Merge network proof | sorted, every output an entry of its own set with its data bits, listed once, none better left out, empty entries zero, with a set entering in every clock, by k-induction at lists of 3, 4 and 6 with a 2-bit ET; a cover of the five-set schedule (jet, cluster, jet, cluster, jet) to depth 18 | a proof at a reduced size | `make formal` |
 
 ## Release 1.0
 
@@ -249,7 +260,7 @@ figures in the Makefile, `scripts/run_tests.py` and
 - `make formal` runs the SymbiYosys proofs of `dv/formal/` and the
   deliberate test bugs that show each proof can fail. Every proved property
   is also a concurrent assertion in the bound checkers, so it runs in every
-  simulation. It holds 32 proofs and 19 test bugs, three proofs and two
+  simulation. It holds 33 proofs and 23 test bugs, four proofs and six
   test bugs of them for the merger's network.
 - `make accuracy` compares the jets of the `accuracy` test (square
   windows) and of the `accuracy_tall` test (every size at a half height of
@@ -265,23 +276,24 @@ figures in the Makefile, `scripts/run_tests.py` and
   same config and SDC, with `make pnr PNR_UNITS=sfj_merge`.
 
 In a fresh clone on 8 cores, with an empty `HOME`, `.ci/run` passed all
-six targets in 1,125 s on the machine that measured this revision, each
-lane beside the others and beside other work on that machine: `make lint`
-in 482 s (25 builds, the format of 89 files and the actions of 384 checker
-assertions), `make test` in 1,122 s (209 runs of 113 tests and 78 split
-compares, of which 59 compared and 19 had nothing to compare), `make elab`
-in 10 s, `make mutants` in 475 s (59 mutants killed, m027 and m043 waived
-and m048, m068 and m076 proved equivalent, each with its reason in the
-table), `make coverage` in 3 s after the test runs and `make formal` in
-571 s (32 proofs and 19 deliberate test bugs). In `make test` the Verilator
-build of `tb_top` with coverage counters took 592 s, and the longest run,
-`full_occupancy` in the four-state simulator, took 151 s of its limit of
-900 s. The targets took 250 s (lint), 5,919 s (test), 8 s (elab), 719 s
-(mutants), 2 s (coverage) and 1,567 s (formal) of processor time. Five
-model runs waited 74 to 76 s for memory. The test runner stops a Verilator
-build after an hour and a run at the limit of its line in the test list.
-The run before the memory budget failed when the kernel ended the Verilator
-lint of `sfj_top` for lack of memory. Revision 3 passed the same way in
+six targets in 1,601 s on the machine that measured merger revision 2,
+each lane beside the others: `make lint` in 594 s (25 builds, the format
+of 90 files and the actions of 439 checker assertions), `make test` in
+1,598 s (228 runs of 123 tests and 78 split compares, of which 59 compared
+and 19 had nothing to compare), `make elab` in 16 s, `make mutants` in
+595 s (67 mutants killed, m027 and m043 waived and m048, m068 and m076
+proved equivalent, each with its reason in the table), `make coverage` in
+3 s after the test runs and `make formal` in 702 s (33 proofs and 23
+deliberate test bugs). In `make test` the Verilator build of `tb_top` with
+coverage counters took 741 s, and the longest run, `full_occupancy` in the
+four-state simulator, took 195 s of its limit of 900 s. The targets took
+296 s (lint), 8,650 s (test), 9 s (elab), 867 s (mutants), 2 s (coverage)
+and 1,928 s (formal) of processor time. The Verilator builds of `tb_rx`
+and `tb_merge` waited 60 s and 78 s for memory. The test runner stops a
+Verilator build after an hour and a run at the limit of its line in the
+test list. An earlier run failed when the kernel ended the Verilator lint
+of `sfj_top` for lack of memory, which the memory budget now prevents.
+Revision 4 of the instance passed the same way in 1,125 s, revision 3 in
 740 s and release 1.0 in 1,130 s.
 
 `.ci/run` prints the processor time of each target beside its wall time,
