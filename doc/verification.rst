@@ -2120,9 +2120,9 @@ out. All 311 cover points were hit, the 50 counts of the testbench and
 the 261 cover properties of the datapath checkers, each by the test named
 beside it.
 
-The merger's part of ``make coverage`` met its target on the 14
-``tb_merge`` runs of the same test run: 88 of 88 lines, 110 of 110
-branches and all 46 cover points, each hit by its test.
+The merger's part of ``make coverage`` met its target on the 23
+``tb_merge`` runs of the CI run of merger revision 2: 115 of 115 lines,
+138 of 138 branches and all 82 cover points, each hit by its test.
 
 Mutation testing
 ----------------
@@ -2588,9 +2588,10 @@ instead. As a probe, the mutant was also run against nine merger tests
 ``merge_gaps``, ``merge_unsorted`` and ``merge_clu_unsorted``) and survived
 each, which supports the reason but proves nothing.
 
-``make mutants`` now runs 67 mutants. The full run with ``m077`` to
-``m084`` has not been made, so the figures of the CI run above do not
-include them.
+``make mutants`` now runs 67 mutants. In the CI run of merger revision 2
+it killed all 67 in 595 s with four jobs, beside the other lanes, and
+``m027``, ``m043``, ``m048``, ``m068`` and ``m076`` were not run, as
+before.
 
 Merger
 ------
