@@ -276,23 +276,24 @@ figures in the Makefile, `scripts/run_tests.py` and
   same config and SDC, with `make pnr PNR_UNITS=sfj_merge`.
 
 In a fresh clone on 8 cores, with an empty `HOME`, `.ci/run` passed all
-six targets in 1,601 s on the machine that measured merger revision 2,
-each lane beside the others: `make lint` in 594 s (25 builds, the format
-of 90 files and the actions of 439 checker assertions), `make test` in
-1,598 s (228 runs of 123 tests and 78 split compares, of which 59 compared
-and 19 had nothing to compare), `make elab` in 16 s, `make mutants` in
-595 s (67 mutants killed, m027 and m043 waived and m048, m068 and m076
-proved equivalent, each with its reason in the table), `make coverage` in
-3 s after the test runs and `make formal` in 702 s (33 proofs and 23
-deliberate test bugs). In `make test` the Verilator build of `tb_top` with
-coverage counters took 741 s, and the longest run, `full_occupancy` in the
-four-state simulator, took 195 s of its limit of 900 s. The targets took
-296 s (lint), 8,650 s (test), 9 s (elab), 867 s (mutants), 2 s (coverage)
-and 1,928 s (formal) of processor time. The Verilator builds of `tb_rx`
-and `tb_merge` waited 60 s and 78 s for memory. The test runner stops a
-Verilator build after an hour and a run at the limit of its line in the
-test list. An earlier run failed when the kernel ended the Verilator lint
-of `sfj_top` for lack of memory, which the memory budget now prevents.
+six targets in 1,512 s on the machine that measured merger revision 2
+(commit c03ba82), each lane beside the others: `make lint` in 579 s (25
+builds, the format of 90 files and the actions of 439 checker assertions),
+`make test` in 1,509 s (228 runs of 123 tests and 78 split compares, of
+which 59 compared and 19 had nothing to compare), `make elab` in 13 s,
+`make mutants` in 577 s (67 mutants killed, m027 and m043 waived and
+m048, m068 and m076 proved equivalent, each with its reason in the table),
+`make coverage` in 3 s after the test runs and `make formal` in 685 s (33
+proofs and 23 deliberate test bugs). In `make test` the Verilator build of
+`tb_top` with coverage counters took 718 s, and the longest run,
+`full_occupancy_tall` in the four-state simulator, took 196 s of its limit
+of 900 s. The targets took 280 s (lint), 8,067 s (test), 8 s (elab), 868 s
+(mutants), 2 s (coverage) and 1,891 s (formal) of processor time. The
+Verilator build of `tb_rx` waited 69 s for memory. An earlier run of the
+same RTL, at 341423a, passed in 1,601 s. The test runner stops a Verilator
+build after an hour and a run at the limit of its line in the test list.
+An earlier run failed when the kernel ended the Verilator lint of
+`sfj_top` for lack of memory, which the memory budget now prevents.
 Revision 4 of the instance passed the same way in 1,125 s, revision 3 in
 740 s and release 1.0 in 1,130 s.
 
