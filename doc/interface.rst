@@ -584,7 +584,8 @@ these cases:
 * a ``WIN_HEIGHT`` write that would leave a field out of its range;
 * a spy memory access, or a write to ``SPY_CTRL`` or ``SPY_PLAY``, while the
   spy is armed or triggered or playback runs;
-* a ``SPY_CMD`` command that the spy state does not allow.
+* a ``SPY_CMD`` command that the spy state does not allow;
+* an access phase that a reset cut, answered after the reset (see `Reset`_).
 
 Control and status
 ~~~~~~~~~~~~~~~~~~
@@ -782,14 +783,21 @@ words and orbit markers. A frame whose beat j is on the pins in clock r is
 cut after that beat, in both outputs alike: beats 0 to j leave in clocks r-j to r, and no later
 beat of it is sent, so a reset first sampled in beat 11 leaves the whole
 frame. No frame is sent for a crossing whose beat 0 would come after
-clock r. An APB transfer that would complete in clock r or later ends
-without a response and has no effect.
+clock r. An APB transfer that would complete in clock r or later has no
+effect.
+
+Its master keeps the access phase on the bus until ``s_apb_pready`` is
+high, as APB requires, so the block answers it once the reset ends. Let f
+be the first clock in which ``rst_n`` is high again. An access phase that
+is on the bus in clock f, and whose setup phase came before f, completes
+in clock f+1 with ``s_apb_pready`` and ``s_apb_pslverr`` high and
+``s_apb_prdata`` zero, and has no effect. This holds for a register
+access and a spy memory access alike, whatever clock of the transfer the
+reset cut. A transfer whose setup phase is in clock f completes normally.
 
 After reset the block is unlocked, every register holds its
 reset value, the active configuration equals the shadow reset values, and
-the spy is idle with no valid slot and undefined memory contents. An APB
-transfer whose setup phase is in the first clock after reset completes
-normally. A reset in mid-traffic drops every crossing in flight and cuts
+the spy is idle with no valid slot and undefined memory contents. A reset in mid-traffic drops every crossing in flight and cuts
 a frame in progress. After reset the first frame sent is a whole frame of
 a crossing issued after the lock.
 
@@ -811,6 +819,9 @@ playing
 ``WIN_HEIGHT`` write with a field out of range  PSLVERR, no effect, a read returns the old
                                                 value
 Orbit marker during resync drain                Ignored, not counted
+APB access phase held through a reset           PSLVERR in the clock after the first clock
+                                                with ``rst_n`` high, no effect, read
+                                                returns 0
 =============================================== =========================================
 
 Merger of four instances
@@ -1253,12 +1264,16 @@ frame of a slot that started after the reset, ``m_out_valid``,
 ``m_out_data`` and ``m_clu_data`` are zero, so the frames in progress are
 cut after the beats that are on the pins in clock r. ``s_apb_pready`` is
 low in every clock in which ``rst_n`` is low, and an APB transfer that would
-complete in clock r or later ends without a response and has no effect.
+complete in clock r or later has no effect. With f the first clock in which
+``rst_n`` is high again, an access phase that is on the bus in clock f, and
+whose setup phase came before f, completes in clock f+1 with
+``s_apb_pready`` and ``s_apb_pslverr`` high and ``s_apb_prdata`` zero, and
+has no effect, as in the instance (see `Reset`_).
 A reset drops the slot in progress and every frame of both kinds inside the merger, and
 returns every register to its reset value, the ``DELAY`` registers included.
 After reset the merger is idle. Its first slot needs a beat 0 that was on
 the pins with ``rst_n`` high, and an APB transfer whose setup phase is in
-the first clock after reset completes normally.
+clock f completes normally.
 
 An instance in reset sends no frame of either kind, so its port and its
 cluster frame are absent in the slots of that time, and only the absent
@@ -1290,4 +1305,7 @@ Cluster frame present, jet frame excluded       Cluster frame excluded
 Jet frame included, cluster frame absent        Cluster frame absent, jet frame counts as
                                                 included
 Cluster counter increment and ``CNT_CLEAR``     Counter becomes 1
+APB access phase held through a reset           PSLVERR in the clock after the first clock
+                                                with ``rst_n`` high, no effect, read
+                                                returns 0
 =============================================== =========================================
