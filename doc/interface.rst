@@ -620,8 +620,9 @@ A register read returns the value of the clock of its setup phase. This
 holds for status, counters and ``LATENCY`` alike: the word is sampled in
 that clock and held through the wait state, so a change in the wait state
 is not seen.
-``CROSSING`` gives the crossing number and phase of that clock, and 0 while
-unlocked. ``CTRL`` acts in the clock after the write completes, so with t
+``CROSSING`` gives the crossing number and phase of that clock, and 0 in
+every clock in which ``LOCKED`` reads 0, the clock after a locking marker
+and the resync drain included. ``CTRL`` acts in the clock after the write completes, so with t
 the completion clock of a ``CTRL`` write, a read whose setup phase is in
 t+2 or later sees its effect in ``STATUS``. ``LOCKED`` is cleared and
 ``RESYNCING`` set from t+2 after a ``RESYNC`` write. With M the clock of a
@@ -642,8 +643,11 @@ swapping marker, is a new request for the next swap, so ``SWAP_PENDING``
 stays set. A ``RESYNC`` write whose action clock t+1 is the clock of a
 locking marker or the clock after it has no effect.
 
-``ORBIT_LEN`` is read at each wrap of the crossing counter. A write of 0
-ends with PSLVERR. ``LAT_CLEAR`` returns ``LATENCY`` to its reset value.
+``ORBIT_LEN`` is read in phase 0 of crossing 0 of every orbit, the locking
+clock included, so a write that completes in that clock or earlier sets the
+length of the orbit that starts there. A write that would leave
+``ORBIT_LEN`` at 0, with the strobed bytes merged into the current value,
+ends with PSLVERR and has no effect. ``LAT_CLEAR`` returns ``LATENCY`` to its reset value.
 ``CNT_CLEAR`` clears ``MARKER_ERRORS`` and every lane counter.
 
 Shadow configuration
@@ -740,23 +744,25 @@ crossing: word w (0 to 7) bits ``32w+31 : 32w`` of ``m_out_data`` and word
 8+w bits ``32w+31 : 32w`` of ``m_clu_data``. The input rows of a lane that entered
 no frame for the crossing hold zero.
 
-``ARM`` and ``PLAY`` are accepted in idle or frozen, and ``STOP`` while
-armed, triggered or playing. ``STOP`` during playback cancels a run that
+``ARM`` and ``PLAY`` are accepted in idle or frozen while no playback runs,
+and ``STOP`` while armed, triggered or playing. ``STOP`` during playback cancels a run that
 is still waiting for its start crossing and ends a running one after the
 crossing in progress. Each replayed crossing is committed in clock P+5 of
 its slot, so a ``STOP`` whose write completes in P+5 or earlier keeps that
 crossing from being replayed, and a later one lets it finish. ``ARM`` also clears the trigger slot and crossing in
-``SPY_STATUS``. A ``SPY_CMD`` write with more than one bit set, or with
-a command that the state does not accept, ends with PSLVERR and has no
-effect, and a write of zero does nothing. Words 84 to 127 of an input row
-are not in the map.
+``SPY_STATUS``. Bits 31:3 of a ``SPY_CMD`` write are ignored, and a write
+without the strobe of byte 0 writes zero. A ``SPY_CMD`` write with more
+than one of bits 2:0 set, or with a command that the state does not
+accept, ends with PSLVERR and has no effect, and a write of zero does
+nothing. Words 84 to 127 of an input row are not in the map.
 
 ``ARM`` clears every valid bit and starts recording:
 each issued crossing goes to the next slot in turn, starting at slot 0,
 tagged with its crossing number, and its output frame goes to the same
-slot. A trigger is the first recorded crossing whose number equals the
-trigger crossing (with TRIG_XNUM_EN) or that has any flag of its 56 lanes (with
-TRIG_ERR_EN). The spy then counts that crossing and the next ones, up to
+slot. The first crossing recorded is the one in progress when ``ARM`` acts
+or the next one, and ``SPY_TAG[0]`` tells which. A trigger is the first
+recorded crossing whose number equals the trigger crossing (with
+TRIG_XNUM_EN) or that has any flag of its 56 lanes (with TRIG_ERR_EN). The spy then counts that crossing and the next ones, up to
 count crossings in all, stops writing input after the last of them, keeps
 writing output until the last of their frames has landed, and freezes.
 Slots that were overwritten by a crossing after the trigger lose their old
@@ -764,11 +770,35 @@ content. Valid slots counts the slots whose input and output are both
 valid. ``STOP`` freezes the ring at once; a frame still in flight is not
 recorded.
 
+The spy takes each of these events in one clock, counted from the phase 0
+clock P of the crossing named in the table. ``SPY_STATUS`` and ``SPY_TAG``
+show it to a read whose setup phase is in the next clock or later.
+
+=============================================== =========== ==============
+Event                                           Taken in    Read from
+=============================================== =========== ==============
+Crossing takes its slot, crossing-number        P+9         P+10
+trigger (P of that crossing)
+Lane-error trigger (P of the flagged crossing)  P+21        P+22
+Ring freezes (P of the last counted crossing)   P+62        P+63
+``PLAYING`` clears (P of the last replayed      P+19        P+20
+crossing)
+=============================================== =========== ==============
+
+The ring freezes in the clock after the last counted crossing's output
+frame has left (its beat 11 is on the pins in P+61). A ``STOP`` whose
+write completes in the trigger clock or earlier freezes the ring without
+that trigger.
+
 ``PLAY`` (from idle or frozen) waits for the issued crossing whose number
 equals the start crossing and then, for count crossings, drives input rows
 0 to 11 of slots first, first+1 and so on (modulo 8) in place of all 56
-lanes, as if every lane had skew 0. Replayed frames go through the normal
-header, crossing and CRC checks. Nothing is recorded during playback.
+lanes, as if every lane had skew 0. A ``PLAY`` whose write completes in P+4
+or earlier of the start crossing's slot replays that crossing, and a later
+one waits for the next crossing with that number. Playback replaces the
+lane words of the replayed crossings only, so a live frame of the crossing
+before, still arriving at a skew above 0, is received whole. Replayed
+frames go through the normal header, crossing and CRC checks. Nothing is recorded during playback.
 
 Reset
 -----

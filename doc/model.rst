@@ -220,9 +220,9 @@ a played slot still holds a recorded crossing and is played under the same
 crossing number and configuration, the model checks that both frames are
 equal to the recorded ones.
 
-The specification gives no clock for several spy changes. The model takes
-these windows, in clocks, and writes ``x`` into a nibble of ``SPY_STATUS``
-or ``SPY_TAG`` that may differ inside them:
+The specification gives the clock of each spy change, but the model
+predicts them only within these windows, in clocks, and writes ``x`` into a
+nibble of ``SPY_STATUS`` or ``SPY_TAG`` that may differ inside them:
 
 ============================ =================================== ===============
 Change                       Reference                           Window

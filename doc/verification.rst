@@ -563,8 +563,8 @@ Before writes had a wait state, the test also failed against such copies
 in Verilator, on the same reads as in the four-state simulator. Its
 present version was not run in Verilator.
 
-The specification gives no clock for a change of ``SPY_STATUS`` or
-``SPY_TAG``, and the model leaves every nibble that may change inside its
+The specification gives the clock of every change of ``SPY_STATUS`` and
+``SPY_TAG``, but the model leaves every nibble that may change inside its
 windows unchecked, so a read of these two registers one clock late or
 early fails only where it crosses a window edge. No spy read failed
 against the late copy. The three ``SPY_STATUS`` reads that failed against

@@ -28,11 +28,13 @@
 #define SFJ_STATUS_SWAP_BUSY_SHIFT      3u
 #define SFJ_STATUS_SWAP_BUSY_MASK       0x00000008u
 
+/* 1 to 4095, read in phase 0 of crossing 0 of every orbit */
 #define SFJ_ORBIT_LEN_OFFSET            0x000Cu
 #define SFJ_ORBIT_LEN_RESET             0x00000DECu
 #define SFJ_ORBIT_LEN_LEN_SHIFT         0u
 #define SFJ_ORBIT_LEN_LEN_MASK          0x00000FFFu
 
+/* Reads 0 in every clock in which STATUS.LOCKED reads 0 */
 #define SFJ_CROSSING_OFFSET             0x0010u
 #define SFJ_CROSSING_RESET              0x00000000u
 #define SFJ_CROSSING_XNUM_SHIFT         0u
@@ -205,6 +207,7 @@
 #define SFJ_SPY_CTRL_TRIG_XNUM_SHIFT    16u
 #define SFJ_SPY_CTRL_TRIG_XNUM_MASK     0x0FFF0000u
 
+/* One command a write in bits 2:0; bits 31:3 are ignored */
 #define SFJ_SPY_CMD_OFFSET              0x0C04u
 #define SFJ_SPY_CMD_RESET               0x00000000u
 #define SFJ_SPY_CMD_ARM_SHIFT           0u
