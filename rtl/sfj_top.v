@@ -69,6 +69,7 @@ module sfj_top (
   wire [                     `SFJ_XNUM_W-1:0] ttc_rx_xnum;
   wire                                        ttc_rx_search;
   wire                                        ttc_rx_flush;
+  wire                                        ttc_rx_drain_end;
   wire [                              TW-1:0] ttc_rx_tok;
   wire                                        csr_swap_req;
   wire                                        csr_resync;
@@ -215,6 +216,7 @@ module sfj_top (
       .m_rx_xnum     (ttc_rx_xnum),
       .m_rx_search   (ttc_rx_search),
       .m_rx_flush    (ttc_rx_flush),
+      .m_rx_drain_end(ttc_rx_drain_end),
       .m_tok         (ttc_rx_tok),
       .s_swap_req    (csr_swap_req),
       .s_resync      (csr_resync),
@@ -246,6 +248,7 @@ module sfj_top (
       .s_xnum       (ttc_rx_xnum),
       .s_search     (ttc_rx_search),
       .s_flush      (ttc_rx_flush),
+      .s_drain_end  (ttc_rx_drain_end),
       .s_tok        (ttc_rx_tok),
       .s_play_data  (csr_play_data),
       .s_play_valid (csr_play_valid),

@@ -9,6 +9,7 @@ module sfj_rx (
     input  wire [ `SFJ_XNUM_W-1:0] s_xnum,
     input  wire                    s_search,
     input  wire                    s_flush,
+    input  wire                    s_drain_end,
     input  wire [  `SFJ_TOK_W-1:0] s_tok,
     input  wire [ `SFJ_BEAT_W-1:0] s_play_data,
     input  wire                    s_play_valid,
@@ -35,16 +36,17 @@ module sfj_rx (
   localparam [3:0] BEAT_LAST = `SFJ_BEATS - 1;
 
   // Decode the phase a clock ahead
-  // The phase only steps by one or rests at zero, so each decode is taken
-  // from the previous clock's phase and leaves a register. The predicted
-  // phase is exact whenever the search input is high, the only time the
-  // skew is used.
+  // The phase steps by one, rests at zero, or drops to zero after the last
+  // clock of a resync drain, which the drain-end input flags. Each decode
+  // is taken from the previous clock's phase and leaves a register. The
+  // predicted phase is exact whenever the search input is high, the only
+  // time the skew is used.
   reg [2:0] skew_sel_reg;
   reg window_phase_reg;
   reg switch_reg;
   reg header_reg;
-  wire [  PW-1:0] phase_ahead = ((s_phase == PHASE_LAST) | ((s_phase == {PW{1'b0}}) & ~s_search)) ?
-                                {PW{1'b0}} : s_phase + 4'd1;
+  wire [  PW-1:0] phase_ahead = ((s_phase == PHASE_LAST) | ((s_phase == {PW{1'b0}}) & ~s_search) |
+                                s_drain_end) ? {PW{1'b0}} : s_phase + 4'd1;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -10,6 +10,7 @@ module sfj_ttc (
     output wire [ `SFJ_XNUM_W-1:0] m_rx_xnum,
     output wire                    m_rx_search,
     output wire                    m_rx_flush,
+    output wire                    m_rx_drain_end,
     output wire [  `SFJ_TOK_W-1:0] m_tok,
     input  wire                    s_swap_req,
     input  wire                    s_resync,
@@ -72,6 +73,8 @@ module sfj_ttc (
   reg [1:0] state_next;
   reg resyncing_reg;
   reg [2:0] drain_reg;
+  reg [2:0] drain_next;
+  reg drain_end_reg;
   reg [PW-1:0] phase_reg;
   reg [PW-1:0] phase_next;
   reg [XW-1:0] xnum_reg;
@@ -131,6 +134,12 @@ module sfj_ttc (
     endcase
   end
 
+  always @(*) begin
+    drain_next = drain_reg;
+    if (resync_now) drain_next = 3'd0;
+    else if (draining & crossing_end) drain_next = drain_reg + 3'd1;
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg     <= ST_ARMED;
@@ -139,8 +148,7 @@ module sfj_ttc (
     end else begin
       state_reg     <= state_next;
       resyncing_reg <= resync_now | (resyncing_reg & ~lock_now);
-      if (resync_now) drain_reg <= 3'd0;
-      else if (draining & crossing_end) drain_reg <= drain_reg + 3'd1;
+      drain_reg     <= drain_next;
     end
   end
 
@@ -170,6 +178,19 @@ module sfj_ttc (
       // Read the orbit length at every orbit start
       if ((lock_now | ~armed) & marker_home) orbit_last_reg <= s_orbit_len - 12'd1;
     end
+  end
+
+  // Flag the end of the drain to the receivers
+  // The phase jumps from DRAIN_PHASE to rest at 0 after the last drain
+  // clock instead of stepping, and the receivers decode their phase a clock
+  // ahead, so they take this flag beside the phase. It is the drain-end
+  // decode of the clock, registered from the next-state values so that no
+  // decode sits between its register and the receivers.
+  always @(posedge clk) begin
+    if (!rst_n) drain_end_reg <= 1'b0;
+    else
+      drain_end_reg <= (state_next == ST_DRAIN) & (phase_next == DRAIN_PHASE) &
+          (drain_next == DRAIN_CROSSINGS);
   end
 
   // Issue crossings until a resync
@@ -372,6 +393,7 @@ module sfj_ttc (
   assign m_rx_xnum      = xnum_reg;
   assign m_rx_search    = issue_reg | lock_now;
   assign m_rx_flush     = lock_now;
+  assign m_rx_drain_end = drain_end_reg;
   assign m_tok          = tok_reg;
   assign m_locked       = state_reg[0];
   assign m_resyncing    = resyncing_reg;
