@@ -17,7 +17,8 @@ module sfj_rx_chk (
     input logic                    m_spy_valid,
     input logic [             3:0] m_spy_beat,
     input logic [  `SFJ_LANES-1:0] lane_enter,
-    input logic [  `SFJ_LANES-1:0] lane_entered
+    input logic [  `SFJ_LANES-1:0] lane_entered,
+    input logic [`SFJ_PHASE_W-1:0] phase_ahead
 );
 
   // Hold off checks in the last clock of a reset
@@ -30,15 +31,16 @@ module sfj_rx_chk (
   localparam logic [3:0] SLOT_LAST = 4'd11;
   localparam logic [3:0] WINDOW_LAST = `SFJ_MAX_SKEW;
 
-  logic                   after_reset;
-  logic                   tok_valid;
-  logic [            3:0] tok_slot;
-  logic [ `SFJ_TOK_W-1:0] s_tok_q;
-  logic                   flags_valid_q;
-  logic                   spy_valid_q;
-  logic [            3:0] spy_beat_q;
-  logic [FLAGS_DELAY-1:0] first_line;
-  logic [`SFJ_XNUM_W-1:0] xnum_line     [FLAGS_DELAY];
+  logic                    after_reset;
+  logic                    tok_valid;
+  logic [             3:0] tok_slot;
+  logic [  `SFJ_TOK_W-1:0] s_tok_q;
+  logic                    flags_valid_q;
+  logic                    spy_valid_q;
+  logic [             3:0] spy_beat_q;
+  logic [ FLAGS_DELAY-1:0] first_line;
+  logic [ `SFJ_XNUM_W-1:0] xnum_line     [FLAGS_DELAY];
+  logic [`SFJ_PHASE_W-1:0] phase_ahead_q;
 
   assign tok_valid = m_tok[`SFJ_TOK_VALID];
   assign tok_slot  = m_tok[`SFJ_TOK_SLOT];
@@ -105,6 +107,25 @@ module sfj_rx_chk (
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
       tok_valid && tok_slot != SLOT_LAST |-> m_spy_valid && m_spy_beat == tok_slot + 4'd1)
   else sfj_chk_pkg::assertion_failed($sformatf("%m"));
+
+  // Predicted phase
+  // The skew select, window, switch and header of a clock are decoded from
+  // the phase predicted in the clock before. The prediction must be the
+  // TTC's phase whenever the search input is high, through every jump of
+  // the phase: the lock, the end of a resync drain and the crossing wrap.
+  // The reset value is phase 0, which the decode registers reset to.
+  always_ff @(posedge clk) begin
+    if (!rst_n) phase_ahead_q <= '0;
+    else phase_ahead_q <= phase_ahead;
+  end
+
+  a_phase_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
+      s_search |-> s_phase == phase_ahead_q)
+  else
+    sfj_chk_pkg::assertion_failed(
+        $sformatf("%m"), $sformatf(
+        "phase %0d, predicted %0d", $sampled(s_phase), $sampled(phase_ahead_q)));
 
   // Frame entry only in the search window
   a_entry_window :
@@ -248,5 +269,6 @@ bind sfj_rx sfj_rx_chk u_sfj_rx_chk (
       g_lane[2].u_lane.entered_reg,
       g_lane[1].u_lane.entered_reg,
       g_lane[0].u_lane.entered_reg
-    })
+    }),
+    .phase_ahead(phase_ahead)
 );

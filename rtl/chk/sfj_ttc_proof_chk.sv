@@ -19,6 +19,7 @@ module sfj_ttc_proof_chk (
     input logic [`SFJ_PHASE_W-1:0] m_rx_phase,
     input logic [ `SFJ_XNUM_W-1:0] m_rx_xnum,
     input logic                    m_rx_flush,
+    input logic                    m_rx_drain_end,
     input logic [             1:0] state_reg,
     input logic                    drain_done,
     input logic [             2:0] drain_reg,
@@ -61,6 +62,7 @@ module sfj_ttc_proof_chk (
   logic [XW-1:0] orbit_last;
   logic orbit_start;
   logic [2:0] drain_crossings;
+  logic drain_last;
   logic issued_held;
   logic swap_held;
   logic resyncing;
@@ -95,6 +97,7 @@ module sfj_ttc_proof_chk (
       orbit_last      <= '0;
       orbit_start     <= 1'b0;
       drain_crossings <= 3'd0;
+      drain_last      <= 1'b0;
       issued_held     <= 1'b0;
       swap_held       <= 1'b0;
       resyncing       <= 1'b0;
@@ -109,6 +112,11 @@ module sfj_ttc_proof_chk (
       else xnum <= xnum_now;
       orbit_start <= orbit_home;
       if (orbit_start) orbit_last <= s_orbit_len - 1'b1;
+
+      // Note the last clock of the drain, which the receiver counters
+      // describe in the next clock
+      drain_last <= (mode == DRAIN) && (phase == IGNORE_PHASE) &&
+          (drain_crossings == IGNORE_CROSSINGS);
 
       // Step the lock state
       case (mode)
@@ -193,6 +201,10 @@ module sfj_ttc_proof_chk (
 
   a_proof_xnum :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_xnum == (locked ? xnum : '0))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
+
+  a_proof_drain_end :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) m_rx_drain_end == drain_last)
   else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_proof_token :
@@ -397,6 +409,7 @@ bind sfj_ttc sfj_ttc_proof_chk u_sfj_ttc_proof_chk (
     .m_rx_phase    (m_rx_phase),
     .m_rx_xnum     (m_rx_xnum),
     .m_rx_flush    (m_rx_flush),
+    .m_rx_drain_end(m_rx_drain_end),
     .state_reg     (state_reg),
     .drain_done    (drain_done),
     .drain_reg     (drain_reg),
