@@ -39,6 +39,7 @@ module rx_lane_fv (
   logic [XW-1:0] xnum;
   logic search;
   logic flush;
+  logic drain_end;
   logic [TW-1:0] tok;
   logic [TW-1:0] m_tok;
   logic [`SFJ_BEAT_W-1:0] m_data;
@@ -55,6 +56,7 @@ module rx_lane_fv (
       .m_rx_xnum     (xnum),
       .m_rx_search   (search),
       .m_rx_flush    (flush),
+      .m_rx_drain_end(drain_end),
       .m_tok         (tok),
       .s_swap_req    (1'b0),
       .s_resync      (s_resync),
@@ -96,6 +98,7 @@ module rx_lane_fv (
       .s_xnum       (xnum),
       .s_search     (search),
       .s_flush      (flush),
+      .s_drain_end  (drain_end),
       .s_tok        (tok),
       .s_play_data  ('0),
       .s_play_valid (1'b0),

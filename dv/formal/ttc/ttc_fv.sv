@@ -50,6 +50,7 @@ module ttc_fv #(
   logic [               XW-1:0] m_rx_xnum;
   logic                         m_rx_search;
   logic                         m_rx_flush;
+  logic                         m_rx_drain_end;
   logic [               TW-1:0] m_tok;
   logic                         m_locked;
   logic                         m_resyncing;
@@ -67,6 +68,7 @@ module ttc_fv #(
       .m_rx_xnum     (m_rx_xnum),
       .m_rx_search   (m_rx_search),
       .m_rx_flush    (m_rx_flush),
+      .m_rx_drain_end(m_rx_drain_end),
       .m_tok         (m_tok),
       .s_swap_req    (s_swap_req),
       .s_resync      (s_resync),
@@ -101,6 +103,7 @@ module ttc_fv #(
   logic [3:0] phase;
   logic [XW-1:0] xnum;
   logic [2:0] drain_crossings;
+  logic drain_last;
   logic issued_held;
   logic swap_held;
   logic resyncing;
@@ -133,6 +136,7 @@ module ttc_fv #(
       phase       <= 4'd0;
       xnum        <= '0;
       drain_crossings <= 3'd0;
+      drain_last  <= 1'b0;
       issued_held <= 1'b0;
       swap_held   <= 1'b0;
       resyncing   <= 1'b0;
@@ -145,6 +149,11 @@ module ttc_fv #(
       phase <= (phase_now == 4'd11) ? 4'd0 : phase_now + 4'd1;
       if (phase_now == 4'd11) xnum <= (xnum_now == orbit_len - 1'b1) ? '0 : xnum_now + 1'b1;
       else xnum <= xnum_now;
+
+      // Note the last clock of the drain, which the receiver counters
+      // describe in the next clock
+      drain_last <= (mode == DRAIN) && (phase == IGNORE_PHASE) &&
+                    (drain_crossings == IGNORE_CROSSINGS);
 
       // Step the lock state
       case (mode)
@@ -220,6 +229,7 @@ module ttc_fv #(
       assert (m_resyncing == resyncing);
       assert (m_phase == (locked ? phase : 4'd0));
       assert (m_xnum == (locked ? xnum : '0));
+      assert (m_rx_drain_end == drain_last);
       assert ((m_tok & spy_mask) == token_line[TOKEN_DELAY-1]);
     end
   end

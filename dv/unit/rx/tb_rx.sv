@@ -14,6 +14,9 @@ module tb_rx;
   localparam int MIN_ONE_LAYER = 100;
   localparam int MAX_REPORTS = 10;
   localparam int TTC_LAG = 1;
+  // The drain after a resync runs up to this many clocks after the last
+  // issued slot began (P+LATENCY+22, the last beat of its output frame)
+  localparam int DRAIN_END = `SFJ_LATENCY + 22;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -24,6 +27,7 @@ module tb_rx;
   logic [`SFJ_XNUM_W-1:0] s_xnum;
   logic s_search;
   logic s_flush;
+  logic s_drain_end;
   logic [TOK_W-1:0] s_tok;
   logic [BEAT_W-1:0] s_play_data;
   logic s_play_valid;
@@ -46,6 +50,7 @@ module tb_rx;
       .s_xnum       (s_xnum),
       .s_search     (s_search),
       .s_flush      (s_flush),
+      .s_drain_end  (s_drain_end),
       .s_tok        (s_tok),
       .s_play_data  (s_play_data),
       .s_play_valid (s_play_valid),
@@ -103,6 +108,7 @@ module tb_rx;
   logic [3:0] pin_phase[MAX_CLOCKS];
   logic [11:0] pin_xnum[MAX_CLOCKS];
   logic pin_lock[MAX_CLOCKS];
+  logic pin_drain_end[MAX_CLOCKS];
   int pin_crossing[MAX_CLOCKS];
   int run_clocks;
 
@@ -148,7 +154,9 @@ module tb_rx;
   // Build the timing frame
   // A lock at clock base, crossings back to back with a short orbit so
   // that the crossing number wraps, and a few resyncs whose relock comes
-  // 60 or more clocks after the last issued slot began.
+  // DRAIN_END + 1 or more clocks after the last issued slot began: every
+  // other one in the first clock after the drain, the rest up to 29 clocks
+  // later.
   task automatic build_schedule(input int crossings, input int base);
     int t;
     int orbit_len;
@@ -159,6 +167,7 @@ module tb_rx;
       pin_phase[i] = 4'd0;
       pin_xnum[i] = 12'd0;
       pin_lock[i] = 1'b0;
+      pin_drain_end[i] = 1'b0;
       pin_crossing[i] = -1;
     end
     orbit_len = 40 + rnd(60);
@@ -168,7 +177,7 @@ module tb_rx;
     crossing_count = 0;
     for (int n = 0; n < crossings; n++) begin
       if (n > 0 && rnd(90) == 0) begin
-        t = t + 60 + rnd(30);
+        t = t - 12 + DRAIN_END + 1 + ((stat_resyncs % 2 == 0) ? 0 : rnd(30));
         pin_lock[t] = 1'b1;
         xnum = 0;
         stat_resyncs++;
@@ -192,19 +201,21 @@ module tb_rx;
     end
     run_clocks = t + 40;
 
-    // Keep the phase and crossing number running through the drain of 60
-    // clocks after the last issued slot began, then rest them at zero until
-    // the next lock, as the timing control does
+    // Keep the phase and crossing number running through the drain, up to
+    // DRAIN_END clocks after the last issued slot began, flag its last
+    // clock, then rest them at zero until the next lock, as the timing
+    // control does
     last_start = base;
     for (int i = base + 1; i < run_clocks; i++)
       if (issued[i]) begin
         if (pin_phase[i] == 4'd0) last_start = i;
-      end else if (i >= last_start + 60) begin
+      end else if (i > last_start + DRAIN_END) begin
         pin_phase[i] = 4'd0;
         pin_xnum[i] = 12'd0;
       end else begin
         pin_phase[i] = (pin_phase[i-1] == 4'd11) ? 4'd0 : pin_phase[i-1] + 4'd1;
         pin_xnum[i] = (pin_phase[i] == 4'd0) ? pin_xnum[i-1] + 12'd1 : pin_xnum[i-1];
+        pin_drain_end[i] = i == last_start + DRAIN_END;
       end
   endtask
 
@@ -389,11 +400,13 @@ module tb_rx;
       s_xnum <= pin_xnum[ttc];
       s_search <= issued[ttc];
       s_flush <= pin_lock[ttc];
+      s_drain_end <= pin_drain_end[ttc];
     end else begin
       s_phase <= 4'd0;
       s_xnum <= 12'd0;
       s_search <= 1'b0;
       s_flush <= 1'b0;
+      s_drain_end <= 1'b0;
     end
     tok = '0;
     if (t >= 9 && issued[t-9]) tok = token(pin_crossing[t-9], pin_phase[t-9]);
@@ -514,6 +527,7 @@ module tb_rx;
     s_xnum = '0;
     s_search = 1'b0;
     s_flush = 1'b0;
+    s_drain_end = 1'b0;
     s_tok = '0;
     s_play_data = '0;
     s_play_valid = 1'b0;
