@@ -1147,6 +1147,7 @@ Point                                             Reached when                  
 ``sfj_tx_cov`` ``c_swap_badcrc``                  A crossing that swaps in the new configuration has a bad CRC                                                                             ``swap_badcrc``
 ``sfj_ttc_cov`` ``c_swap_req_disabled``           ``SWAP_REQ`` acts while ``swap_enable`` is low                                                                                           ``eta_edge``
 ``sfj_ttc_cov`` ``c_swap_held``                   An orbit marker arrives with a swap pending and ``swap_enable`` low                                                                      ``swap_enable``
+``sfj_ttc_cov`` ``c_drain_end_search``            The receivers search in the clock after the drain end, which only a locking marker in P+62, the first clock after the drain, gives       ``resync_relock_62``
 ``sfj_csr_cov`` ``c_height_illegal_refused``      A ``WIN_HEIGHT`` write with a field out of range ends with PSLVERR while the swap is idle                                                ``tall_writes``
 ``sfj_csr_cov`` ``c_height_busy_refused``         A ``WIN_HEIGHT`` write ends with PSLVERR because ``STATUS.SWAP_BUSY`` is high                                                            ``tall_writes``
 ``sfj_mht_cov`` ``c_all_columns``                 Every core column holds a counted jet of the size in one crossing                                                                        ``mht_swap``
@@ -1881,7 +1882,9 @@ applied to a copy of the RTL with a test that must fail on the twin's
 assertion in the four-state simulator. The table also holds one for
 ``a_tie_order`` of the merge cover checker (``merge_tie_even_odd``, which
 lets the odd group of a pair win ties against the even one), and
-``list_ties`` fails on it. They are not run in CI. You run
+``list_ties`` fails on it, and one for ``a_phase_ahead`` of the receiver
+checker (``rx_drain_end_ignored``, which predicts the phase without the
+drain end), on which ``unit_rx`` fails. They are not run in CI. You run
 them with the simulator variables of ``tools/tools.mk`` set:
 
 .. code-block:: sh
@@ -1889,7 +1892,9 @@ them with the simulator variables of ``tools/tools.mk`` set:
    python3 dv/formal/run_twin_bugs.py --out build/twin_bugs
 
 On revision 4 all ten were run in the four-state simulator, and each was
-caught by the assertion of its row.
+caught by the assertion of its row. ``ttc_drain_end_late`` and
+``rx_drain_end_ignored``, added with the receivers' drain-end input, were
+run with ``ttc_busy_short`` and were caught by theirs.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
