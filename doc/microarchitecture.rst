@@ -445,26 +445,31 @@ Timing control to receivers
 ---------------------------
 
 Besides the token, the TTC gives the receivers the phase, the expected
-crossing number, a search enable and a flush, all describing the lane word
-that the receivers' entry register holds in that clock (the pin word of the
-clock before).
+crossing number, a search enable, a flush and the drain end, all describing
+the lane word that the receivers' entry register holds in that clock (the
+pin word of the clock before).
 
-=============== ================================================================
-Signal          Behaviour
-=============== ================================================================
-``m_rx_phase``  Counts 0 to 11 while locked and through the drain after a resync;
-                rests at 0 while the block waits for a locking marker
-``m_rx_xnum``   The crossing number of that slot; rests at 0 with the phase
-``m_rx_search`` High in every clock of an issued crossing's slot and in the clock
-                of a locking marker
-``m_rx_flush``  High in the clock of a locking marker only
-=============== ================================================================
+=================== ================================================================
+Signal              Behaviour
+=================== ================================================================
+``m_rx_phase``      Counts 0 to 11 while locked and through the drain after a resync;
+                    rests at 0 while the block waits for a locking marker
+``m_rx_xnum``       The crossing number of that slot; rests at 0 with the phase
+``m_rx_search``     High in every clock of an issued crossing's slot and in the clock
+                    of a locking marker
+``m_rx_flush``      High in the clock of a locking marker only
+``m_rx_drain_end``  High for the last clock of the drain (P+61) only, after which
+                    the phase rests at 0; driven from a register
+=================== ================================================================
 
 The drain after a resync lasts until P+61 of the last issued crossing, the
 last beat of its output frame (P+``SFJ_LATENCY``+22), so the phase runs on
 while its lane frames and its output are still in flight.
-The receivers predict their phase decodes one clock ahead, which is why the
-phase must rest at 0 before a lock.
+The receivers decode their skew select, window, switch and header strobes
+one clock ahead, from a predicted next phase: 0 after phase 11, after a
+resting 0 without search and after the drain end, else the phase plus one.
+The prediction is exact in every clock in which the receivers search,
+including a relock in the first clock after the drain.
 
 Unit interfaces
 ---------------

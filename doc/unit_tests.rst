@@ -64,7 +64,8 @@ Lane receivers
 
 The testbench builds the whole run at the pins first: a lock, crossings
 back to back with a short orbit so that the crossing number wraps, and a few
-resyncs whose relock comes 60 to 90 clocks after the last issued slot. Each
+resyncs whose relock comes 62 to 91 clocks after the last issued slot began,
+every other one in P+62, the first clock after the drain. Each
 lane frame has a skew of 0 to 6 that is often held and sometimes changed,
 so skews rise and drop between crossings. About a third of the frames carry
 a fault: the lane is off, the header has the neighbouring crossing number
@@ -90,11 +91,12 @@ testbench checks:
 
 The testbench drives the TTC side as :doc:`microarchitecture` describes
 under "Timing control to receivers". Lane words go in as they are at the
-pins. ``s_phase``, ``s_xnum``, ``s_search`` and ``s_flush`` describe the pin
-word of the clock before. ``s_search`` is high through all 12 slots of every
-issued crossing, the phase and crossing number run on for 60 clocks after
-the last issued slot began and then rest at zero until the next lock, and
-``s_flush`` is high for the clock of each locking marker. A header marker in
+pins. ``s_phase``, ``s_xnum``, ``s_search``, ``s_flush`` and ``s_drain_end``
+describe the pin word of the clock before. ``s_search`` is high through all
+12 slots of every issued crossing, the phase and crossing number run on
+through the drain, up to P+61 of the last issued slot, and then rest at
+zero until the next lock, ``s_drain_end`` is high for P+61, and ``s_flush``
+is high for the clock of each locking marker. A header marker in
 phases 0 to 6 counts toward crossing mismatch even inside an earlier frame.
 Playback is not driven by this testbench: ``s_play_valid`` stays low and
 ``s_play_data`` zero. The top-level spy tests replay captured crossings
