@@ -156,6 +156,10 @@ Scenarios and their named seeds:
                       clears, ARM and STOP and a reset while faulty lane
                       frames arrive and no orbit marker locks the block,
                       so that no crossing is issued and no frame leaves
+  resync_relock_62 162 relocking markers in exactly P+62 after RESYNC acting
+                      in phases 5, 0 and 9 of a 6-crossing orbit, lanes at
+                      skew 0 and at skews 0 to 6 after the relock, a relock
+                      in P+66 between them to move the grid
   counters_saturate_long  50  crossing mismatches on every lane in 65,600
                               crossings, MISM_CNT stopping at 65535 (K)
 """
@@ -1404,6 +1408,94 @@ def scenario_review_resync(sc, crossings):
     sc.read(sc.clock(relock + 4, 2), STATUS)
     sc.read(sc.clock(relock + 6, 2), SEED_THR(0))
 
+
+def place_grid(sc, origin, skews, first, last, orbit_len):
+    """Frames of crossings first to last-1 on a grid whose crossing 0 starts in clock origin.
+
+    skews holds one skew a column. Every header must land in phases 0 to 6
+    of one event slot, because a lane frame starts in its slot.
+    """
+    for n in range(first, last):
+        slot, phase = divmod(origin + 12 * n + np.asarray(skews) - sc.events.base, 12)
+        if (slot != slot[0]).any() or phase.max() > 6:
+            raise ValueError(f"{sc.name}: crossing {n} of the grid at clock {origin} "
+                             "has a header outside phases 0 to 6")
+        sc.events.slots[slot[0]].xnum = n % orbit_len
+        sc.events.skew[slot[0]] = phase
+        sc.events.off[slot[0]] = False
+
+
+def scenario_resync_relock_62(sc, crossings):
+    orbit_len = 6
+    lock = 2
+    before = 8
+    after = 12
+    # Action phase, relock clock after P and skews on the new grid
+    # The relock in P+66 moves the grid to phase 10 of the event slots, so
+    # that the last relock in P+62 falls in phase 0 and every skew fits a slot.
+    episodes = [(5, 62, "zero"), (0, 62, "zero"), (11, 66, "two"), (9, 62, "mixed")]
+
+    # Size the file from the relock clocks
+    origin = 12 * lock
+    for _, relock, _ in episodes:
+        origin += 12 * before + relock
+    sc.__init__(sc.name, SEEDS["resync_relock_62"], (origin + 12 * after) // 12 + 1)
+    rng = sc.rng
+    top = sc.clock(sc.slots - 1, 11) + 1
+
+    # Jets in every slot, lanes idle until placed on a grid
+    sc.events.off[:] = True
+    for k in range(lock, sc.slots):
+        et = pileup(rng, 0.4)
+        for _ in range(rng.integers(2, 5)):
+            gaussian_jet(et, rng, rng.uniform(1, 38), rng.uniform(6, 21), rng.uniform(80, 900), rng.uniform(0.6, 1.3))
+        sc.set_towers(k, pack(et))
+
+    # Lock on a 6-crossing orbit
+    sc.write(sc.clock(0, 1), ORBIT_LEN, orbit_len)
+    sc.mark(lock)
+    sc.note(lock, "lock, ORBIT_LEN 6, every lane at skew 0")
+    origin = sc.clock(lock)
+    skews = np.zeros(COLUMNS, np.int64)
+
+    for number, (phase, relock, kind) in enumerate(episodes, 1):
+        # Old grid up to the frame that ends before P+60
+        start = origin + 12 * before
+        place_grid(sc, origin, skews, 0, before + 5, orbit_len)
+        for n in range(orbit_len, before + 1, orbit_len):
+            sc.mark(*sc.events.locate(origin + 12 * n))
+
+        # RESYNC acting in the given phase of the slot that starts in P
+        act = start + phase
+        sc.write(act - 1 - WRITE_DONE, CTRL, RESYNC)
+        sc.note(sc.events.locate(start)[0], f"RESYNC {number} acts in phase {phase}, P is clock {start}")
+        sc.read(sc.free(act + 4), STATUS)
+
+        # Relocking marker, crossing 0 on the new grid in the same clock
+        origin = start + relock
+        if kind == "zero":
+            skews = np.zeros(COLUMNS, np.int64)
+        elif kind == "two":
+            skews = np.full(COLUMNS, 2, np.int64)
+        else:
+            skews = rng.permutation(np.arange(COLUMNS) % 7)
+        slot, marker_phase = sc.events.locate(origin)
+        sc.mark(slot, marker_phase)
+        sc.note(slot, f"relocking marker in P+{relock}, skews {', '.join(map(str, sorted(set(skews.tolist()))))}")
+        sc.read(sc.free(origin + 10), STATUS)
+
+        # Counters and latency after crossing 0 has left
+        sc.reads(sc.free(origin + 12 * 5 + 2), (CRC_CNT(3), CRC_CNT(HAD_LANE0 + 17), LATENCY))
+
+    # Last grid to the end of the slots
+    last = (top - 1 - int(skews.max()) - origin) // 12 + 1
+    place_grid(sc, origin, skews, 0, last, orbit_len)
+    for n in range(orbit_len, last, orbit_len):
+        sc.mark(*sc.events.locate(origin + 12 * n))
+
+    # Counters at the end
+    lanes = (0, 3, 13, 21, 27, HAD_LANE0, HAD_LANE0 + 9, HAD_LANE0 + 17, LANES - 1)
+    sc.reads(sc.free(origin + 12 * (after - 4)), [CRC_CNT(i) for i in lanes] + [MARKER_ERRORS, LATENCY, STATUS])
 
 # Spy scenarios
 
@@ -3654,6 +3746,40 @@ def confirm_no_crossing(model):
     return problems
 
 
+def confirm_resync_relock_62(model):
+    """Relocks in P+62, P+62, P+66 and P+62, each crossing 0 clean and with jets."""
+    problems = []
+    starts = [crossing.start for crossing in model.live]
+    gaps = [(index, starts[index] - starts[index - 1]) for index in range(1, len(starts))
+            if starts[index] - starts[index - 1] != 12]
+    if [gap for _, gap in gaps] != [62, 62, 66, 62]:
+        problems.append(f"relocks {[gap for _, gap in gaps]} clocks after P, expected [62, 62, 66, 62]")
+
+    # Crossing 0 after each relock
+    words = model.streams.words
+    for number, (index, gap) in enumerate(gaps, 1):
+        crossing = model.live[index]
+        if crossing.xnum != 0:
+            problems.append(f"relock {number} issues crossing {crossing.xnum}")
+        if not model.streams.marker[crossing.start]:
+            problems.append(f"relock {number} in clock {crossing.start} has no marker")
+        for s in range(3):
+            if not len(model.results[index][s]):
+                problems.append(f"relock {number}: crossing 0 holds no jet of size {s}")
+        window = (words[crossing.start : crossing.start + 7] >> np.uint64(40)) & np.uint64(0xFF)
+        skews = set(np.argmax(window == 0xA5, axis=0).tolist())
+        wanted = {2} if gap == 66 else set(range(7)) if number == len(gaps) else {0}
+        if skews != wanted:
+            problems.append(f"relock {number}: skews {sorted(skews)}, expected {sorted(wanted)}")
+
+    # No lane flag in a crossing whose lanes were sent
+    end = model.events.slot_clock(len(model.events.slots))
+    for index, crossing in enumerate(model.live):
+        if crossing.start + 11 < end and any(int(model.out[index, 0, lane]) for lane in (1, 2, 3)):
+            problems.append(f"crossing {crossing.xnum} issued in clock {crossing.start} has a lane flag")
+    return problems
+
+
 SCENARIOS = {
     "basic": scenario_basic,
     "random": scenario_random,
@@ -3727,6 +3853,8 @@ SCENARIOS.update({name: function for name, (function, _) in TALL_SCENARIOS.items
 SEEDS.update({name: seed for name, (_, seed) in TALL_SCENARIOS.items()})
 SCENARIOS["no_crossing"] = scenario_no_crossing
 SEEDS["no_crossing"] = 122
+SCENARIOS["resync_relock_62"] = scenario_resync_relock_62
+SEEDS["resync_relock_62"] = 162
 
 # Corner cases that the model must find in a scenario, at every window size
 CORNER_CASES = {
@@ -3839,6 +3967,10 @@ KEY_CASES = {
 
 QUIET_CASES = {
     "no_crossing": confirm_no_crossing,
+}
+
+RELOCK_CASES = {
+    "resync_relock_62": confirm_resync_relock_62,
 }
 
 
@@ -3982,9 +4114,9 @@ def main():
         print(f"gen_scenario: ERROR: {args.scenario} misses a corner case", flush=True)
         return 1
 
-    # Confirm the missing-HT, elongated-window, key-decision and no-crossing cases in the model
+    # Confirm the missing-HT, elongated-window, key-decision, no-crossing and relock cases in the model
     for kind, cases in (("missing-HT", MHT_CASES), ("elongated-window", TALL_CASES), ("key-decision", KEY_CASES),
-                        ("no-crossing", QUIET_CASES)):
+                        ("no-crossing", QUIET_CASES), ("relock", RELOCK_CASES)):
         if args.scenario not in cases:
             continue
         print(f"gen_scenario: running the model on {args.out} for the {kind} cases", flush=True)
