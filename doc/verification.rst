@@ -303,6 +303,14 @@ Test                    Seed  Stimulus
 ``review_eta_edge``     22    A tower of 200 at row 0 over pileup, seed threshold 20
 ``review_badcrc_reach`` 23    A bad CRC on lane 14 beside a jet at column 12
 ``review_resync``       24    ``RESYNC`` in slot 4 of crossing 100 under traffic
+``resync_relock_62``    162   Relocking markers in exactly P+62, the first clock after the
+                              drain, after ``RESYNC`` acting in phases 5, 0 and 9 of a
+                              6-crossing orbit with jets in every crossing. The lanes are
+                              at skew 0 after the first two relocks and at skews 0 to 6
+                              after the third. A relock in P+66 between them moves the
+                              grid so that every skew fits the event file's slots.
+                              ``CRC_CNT`` of nine lanes, ``MARKER_ERRORS``, ``LATENCY``
+                              and ``STATUS`` are read back
 ``counters``            30    Every lane counter of every kind, ``CNT_CLEAR``
 ``counters_saturate``   31    Every lane counter preset 1 to 12 counts below 65535 and
                               carried to 65535 by lane faults whose kind turns from
@@ -953,6 +961,7 @@ Locking, misplaced and missing markers               ``marker_errors``,         
 Orbit wrap and ``ORBIT_LEN`` changes                 ``orbit_wrap``                        orbit wraps, numbering check
 Resync in every phase, markers in the drain          ``resync``,                           resync writes, relocks
                                                      ``review_resync``
+Relock in the first clock after the drain (P+62)     ``resync_relock_62``                  relocks, skew 0-6
 Configuration swap and ``swap_enable``               ``swap_enable``, ``swap_badcrc``      swap requests, swap_enable changes,
                                                                                            corner cases
 Shadow writes in the busy window                     ``swap_badcrc``                       ``PSLVERR``
