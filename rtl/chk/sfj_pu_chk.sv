@@ -130,19 +130,50 @@ module sfj_pu_chk (
   ))
   else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
+  // Number the crossings in their order at each tap
+  // Consecutive crossings can carry one crossing number (an orbit of one
+  // crossing, or crossing 0 after a relock), so the banks are picked by this
+  // serial number and matched on it as well as on the crossing number. Every
+  // tap sees the first slots in the same order, because the token registers
+  // between the taps reset together.
+  int unsigned cond_serial_reg;
+  int unsigned pair_serial_reg;
+  int unsigned old_serial_reg;
+  int unsigned pile_serial_reg;
+  wire cond_first = s_cond_tok[`SFJ_TOK_VALID] && s_cond_tok[`SFJ_TOK_FIRST];
+  wire pair_first = pair_tok_reg[`SFJ_TOK_VALID] && pair_tok_reg[`SFJ_TOK_FIRST];
+  wire old_first = old_tok_reg[`SFJ_TOK_VALID] && old_tok_reg[`SFJ_TOK_FIRST];
+  wire pile_first = pile_tok_reg[`SFJ_TOK_VALID] && pile_tok_reg[`SFJ_TOK_FIRST];
+  wire [31:0] cond_serial = cond_first ? cond_serial_reg + 1 : cond_serial_reg;
+  wire [31:0] pair_serial = pair_first ? pair_serial_reg + 1 : pair_serial_reg;
+  wire [31:0] old_serial = old_first ? old_serial_reg + 1 : old_serial_reg;
+  wire [31:0] pile_serial = pile_first ? pile_serial_reg + 1 : pile_serial_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cond_serial_reg <= 0;
+      pair_serial_reg <= 0;
+      old_serial_reg  <= 0;
+      pile_serial_reg <= 0;
+    end else begin
+      cond_serial_reg <= cond_serial;
+      pair_serial_reg <= pair_serial;
+      old_serial_reg  <= old_serial;
+      pile_serial_reg <= pile_serial;
+    end
+  end
+
   // Record the heights and densities of each crossing
-  // Two banks, picked by the crossing number, because the next crossing
-  // passes the cond tap while the differences of the last one still run.
+  // Two banks, because the next crossing passes the cond tap while the
+  // differences of the last one still run.
   logic [`SFJ_HEIGHTS_W-1:0] heights_now;
   logic [`SFJ_HEIGHTS_W-1:0] heights_active;
   logic [`SFJ_HEIGHTS_W-1:0] heights_bank[2];
   logic [`SFJ_XNUM_W-1:0] heights_xnum[2];
+  int unsigned heights_serial[2];
   logic [1:0] heights_known;
-  wire cond_swap = s_cond_tok[`SFJ_TOK_VALID] && s_cond_tok[`SFJ_TOK_FIRST] &&
-      s_cond_tok[`SFJ_TOK_SWAP];
-  wire cond_first = s_cond_tok[`SFJ_TOK_VALID] && s_cond_tok[`SFJ_TOK_FIRST];
-  wire [`SFJ_XNUM_W-1:0] cond_xnum = s_cond_tok[`SFJ_TOK_XNUM];
-  wire cond_bank = cond_xnum[0];
+  wire cond_swap = cond_first && s_cond_tok[`SFJ_TOK_SWAP];
+  wire cond_bank = cond_serial[0];
 
   assign heights_now = cond_swap ? s_cfg_height : heights_active;
 
@@ -153,25 +184,25 @@ module sfj_pu_chk (
     end else begin
       heights_active <= heights_now;
       if (cond_first) begin
-        heights_bank[cond_bank]  <= heights_now;
-        heights_xnum[cond_bank]  <= s_cond_tok[`SFJ_TOK_XNUM];
-        heights_known[cond_bank] <= 1'b1;
+        heights_bank[cond_bank]   <= heights_now;
+        heights_xnum[cond_bank]   <= s_cond_tok[`SFJ_TOK_XNUM];
+        heights_serial[cond_bank] <= cond_serial;
+        heights_known[cond_bank]  <= 1'b1;
       end
     end
   end
 
-  function automatic logic heights_of(input logic [`SFJ_TOK_W-1:0] token,
+  function automatic logic heights_of(input logic [`SFJ_TOK_W-1:0] token, input logic [31:0] serial,
                                       output logic [`SFJ_HEIGHTS_W-1:0] heights);
-    logic [`SFJ_XNUM_W-1:0] xnum;
-    xnum = token[`SFJ_TOK_XNUM];
-    heights = heights_bank[xnum[0]];
-    heights_of = heights_known[xnum[0]] && (heights_xnum[xnum[0]] == xnum);
+    heights = heights_bank[serial[0]];
+    heights_of = heights_known[serial[0]] && (heights_serial[serial[0]] == serial) &&
+        (heights_xnum[serial[0]] == token[`SFJ_TOK_XNUM]);
   endfunction
 
   logic [`SFJ_HEIGHTS_W-1:0] diff_heights;
   logic diff_heights_known;
 
-  always_comb diff_heights_known = heights_of(old_tok_reg, diff_heights);
+  always_comb diff_heights_known = heights_of(old_tok_reg, old_serial, diff_heights);
 
   a_heights_of_crossing :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
@@ -186,10 +217,10 @@ module sfj_pu_chk (
   logic [GROUP_ROWS*RHO_W-1:0] rho_seen;
   longint unsigned prefix_bank[2][ROWS];
   logic [`SFJ_XNUM_W-1:0] prefix_xnum[2];
+  int unsigned prefix_serial[2];
   int prefix_rows[2];
   wire pair_take = pair_tok_reg[`SFJ_TOK_VALID] && pair_tok_reg[`SFJ_TOK_GVALID];
-  wire [`SFJ_XNUM_W-1:0] pair_xnum = pair_tok_reg[`SFJ_TOK_XNUM];
-  wire pair_bank = pair_xnum[0];
+  wire pair_bank = pair_serial[0];
   wire [3:0] pair_group = pair_tok_reg[`SFJ_TOK_GROUP];
 
   always_ff @(posedge clk) rho_seen <= rho;
@@ -205,10 +236,12 @@ module sfj_pu_chk (
         running += longint'(rho_seen[row*RHO_W+:RHO_W]);
         prefix_bank[pair_bank][GROUP_ROWS*int'(pair_group)+row] <= running;
       end
-      prefix_xnum[pair_bank] <= pair_tok_reg[`SFJ_TOK_XNUM];
+      prefix_xnum[pair_bank]   <= pair_tok_reg[`SFJ_TOK_XNUM];
+      prefix_serial[pair_bank] <= pair_serial;
       if (pair_group == 4'd0) begin
         prefix_rows[pair_bank] <= GROUP_ROWS;
       end else if ((prefix_rows[pair_bank] == GROUP_ROWS * int'(pair_group)) &&
+                   (prefix_serial[pair_bank] == pair_serial) &&
                    (prefix_xnum[pair_bank] == pair_tok_reg[`SFJ_TOK_XNUM])) begin
         prefix_rows[pair_bank] <= GROUP_ROWS * (int'(pair_group) + 1);
       end else begin
@@ -224,7 +257,6 @@ module sfj_pu_chk (
   always_comb begin
     logic [`SFJ_HEIGHTS_W-1:0] heights;
     logic known;
-    logic [`SFJ_XNUM_W-1:0] xnum;
     logic bank;
     int group;
     int centre;
@@ -237,9 +269,8 @@ module sfj_pu_chk (
     longint unsigned seen;
     logic [CEIL_W-1:0] negated;
     logic [CEIL_W-1:0] ceiling_units;
-    known = heights_of(pile_tok_reg, heights);
-    xnum = pile_tok_reg[`SFJ_TOK_XNUM];
-    bank = xnum[0];
+    known = heights_of(pile_tok_reg, pile_serial, heights);
+    bank = pile_serial[0];
     group = int'(pile_tok_reg[`SFJ_TOK_GROUP]);
     pile_wrong = '0;
     for (int size = 0; size < NS; size++) begin
@@ -256,6 +287,7 @@ module sfj_pu_chk (
         ceiling = longint'(ceiling_units);
         seen = (ceiling << FRAC) - longint'(remainder_reg[(size*GROUP_ROWS+row)*FRAC+:FRAC]);
         if (pile_tok_reg[`SFJ_TOK_VALID] && pile_tok_reg[`SFJ_TOK_GVALID] && known &&
+            (prefix_serial[bank] == pile_serial) &&
             (prefix_xnum[bank] == pile_tok_reg[`SFJ_TOK_XNUM]) && (prefix_rows[bank] > bottom)) begin
           pile_wrong[size*GROUP_ROWS+row] = seen != expected;
         end
