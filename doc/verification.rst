@@ -1042,7 +1042,10 @@ flight, the saturated towers of two crossings, the last two rows of keys
 and seeds of the previous row group, the row densities of two crossings,
 and the jets of each group until the group leaves the merge together with
 the list of the previous clock. Lags are taken from the ``SFJ_LAT_*``
-defines or matched through the token's group.
+defines or matched through the token's group. The copies of two
+crossings are picked by the order of the first slots and not by the
+crossing number, because an orbit of one crossing gives every crossing
+the number 0.
 
 Verilator keeps a separate count for each instance, but merges the points
 of a generate loop into one. The checkers therefore instantiate their

@@ -141,12 +141,34 @@ module sfj_pu_cov (
     return RHO_W'((total * reciprocal(count)) >> 12);
   endfunction
 
-  // Keep the row densities of two crossings, banked by the crossing number
+  // Number the crossings in their order at the cond tap and at the output
+  // Consecutive crossings can carry one crossing number (an orbit of one
+  // crossing, or crossing 0 after a relock), so the banks are picked by this
+  // serial number and matched on it as well as on the crossing number.
+  int unsigned cond_serial_reg;
+  int unsigned out_serial_reg;
+  wire cond_first = s_cond_tok[`SFJ_TOK_VALID] && s_cond_tok[`SFJ_TOK_FIRST];
+  wire out_first = m_tok[`SFJ_TOK_VALID] && m_tok[`SFJ_TOK_FIRST];
+  wire [31:0] cond_serial = cond_first ? cond_serial_reg + 1 : cond_serial_reg;
+  wire [31:0] out_serial = out_first ? out_serial_reg + 1 : out_serial_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cond_serial_reg <= 0;
+      out_serial_reg  <= 0;
+    end else begin
+      cond_serial_reg <= cond_serial;
+      out_serial_reg  <= out_serial;
+    end
+  end
+
+  // Keep the row densities of two crossings
   // The densities of a crossing are complete before its first slots leave
   // the unit, and the next crossing fills the other bank.
   logic [ROWS*RHO_W-1:0] rho_bank[2];
   logic [ROWS-1:0] known_bank[2];
   logic [`SFJ_XNUM_W-1:0] xnum_bank[2];
+  int unsigned serial_bank[2];
   logic [`SFJ_HEIGHTS_W-1:0] heights_bank[2];
   logic [`SFJ_XNUM_W-1:0] cond_xnum;
   logic [3:0] cond_group;
@@ -155,7 +177,7 @@ module sfj_pu_cov (
 
   assign cond_xnum = s_cond_tok[`SFJ_TOK_XNUM];
   assign cond_group = s_cond_tok[`SFJ_TOK_GROUP];
-  assign cond_bank = cond_xnum[0];
+  assign cond_bank = cond_serial[0];
   assign cond_take = s_cond_tok[`SFJ_TOK_VALID] && s_cond_tok[`SFJ_TOK_GVALID] && (int'(cond_group) < GROUPS);
 
   always_ff @(posedge clk) begin
@@ -166,6 +188,7 @@ module sfj_pu_cov (
       known_bank[cond_bank] <= ((cond_group == 4'd0) ? '0 : known_bank[cond_bank]) |
           (ROWS'(4'hF) << (GROUP_ROWS * int'(cond_group)));
       xnum_bank[cond_bank] <= cond_xnum;
+      serial_bank[cond_bank] <= cond_serial;
       if (cond_group == 4'd0) heights_bank[cond_bank] <= heights_now;
     end
   end
@@ -188,11 +211,14 @@ module sfj_pu_cov (
   logic [`SFJ_SIZES-1:0] jet_out;
 
   logic [`SFJ_XNUM_W-1:0] out_xnum;
+  logic out_bank;
 
   assign out_xnum = m_tok[`SFJ_TOK_XNUM];
-  assign rho_out = rho_bank[out_xnum[0]];
-  assign known_out = (xnum_bank[out_xnum[0]] == out_xnum) ? known_bank[out_xnum[0]] : '0;
-  assign heights_out = heights_bank[out_xnum[0]];
+  assign out_bank = out_serial[0];
+  assign rho_out = rho_bank[out_bank];
+  assign known_out = ((serial_bank[out_bank] == out_serial) && (xnum_bank[out_bank] == out_xnum)) ?
+      known_bank[out_bank] : '0;
+  assign heights_out = heights_bank[out_bank];
   assign heights_known = known_out[0];
 
   sfj_pu_cov_size #(
