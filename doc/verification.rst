@@ -1118,6 +1118,7 @@ Point                                             Reached when                  
 ``sfj_pu_cov`` ``c_height_9x9_4``                 The same for 9x9 and half height 4                                                                                                       ``tall_random``
 ``sfj_pu_cov`` ``c_height_9x9_5``                 The same for 9x9 and half height 5                                                                                                       ``tall_random``
 ``sfj_pu_cov`` ``c_height_9x9_6``                 The same for 9x9 and half height 6                                                                                                       ``tall_random``
+``sfj_pu_cov`` ``c_number_repeated``              Two consecutive crossings reach the pileup stage of the pileup unit with one crossing number                                             ``orbit1_height_swap``
 ``sfj_cal_cov`` ``c_et_bin0``                     ET bin 0 selected from the active edges                                                                                                  ``lone_tower``
 ``sfj_cal_cov`` ``c_et_bin1``                     ET bin 1 selected from the active edges                                                                                                  ``random``
 ``sfj_cal_cov`` ``c_et_bin2``                     ET bin 2 selected from the active edges                                                                                                  ``random``

@@ -84,7 +84,8 @@ module sfj_pu_cov (
     input logic [                      `SFJ_ET_W-1:0] s_cfg_cap,
     input logic [                 `SFJ_HEIGHTS_W-1:0] s_cfg_height,
     input logic [                     `SFJ_TOK_W-1:0] m_tok,
-    input logic [`SFJ_SIZES*`SFJ_SLOTS*`SFJ_PS_W-1:0] m_slot
+    input logic [`SFJ_SIZES*`SFJ_SLOTS*`SFJ_PS_W-1:0] m_slot,
+    input logic [                     `SFJ_TOK_W-1:0] pile_tok_reg
 );
 
   localparam int SLOTS = `SFJ_SLOTS * `SFJ_PS_W;
@@ -263,6 +264,24 @@ module sfj_pu_cov (
       .jet_out     (jet_out[2])
   );
 
+  // Cover two consecutive crossings with one crossing number at the pileup tap
+  logic [`SFJ_XNUM_W-1:0] pile_xnum_reg;
+  logic pile_seen_reg;
+  wire pile_first = pile_tok_reg[`SFJ_TOK_VALID] && pile_tok_reg[`SFJ_TOK_FIRST];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pile_seen_reg <= 1'b0;
+    end else if (pile_first) begin
+      pile_seen_reg <= 1'b1;
+      pile_xnum_reg <= pile_tok_reg[`SFJ_TOK_XNUM];
+    end
+  end
+
+  c_number_repeated :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pile_first && pile_seen_reg && (pile_tok_reg[`SFJ_TOK_XNUM] == pile_xnum_reg));
+
   // Cover every half height of every size on a jet that leaves the unit
   // The points sit here rather than in the size instances, because each
   // size has its own range of heights.
@@ -312,5 +331,6 @@ bind sfj_pu sfj_pu_cov u_sfj_pu_cov (
     .s_cfg_cap   (s_cfg_cap),
     .s_cfg_height(s_cfg_height),
     .m_tok       (m_tok),
-    .m_slot      (m_slot)
+    .m_slot      (m_slot),
+    .pile_tok_reg(pile_tok_reg)
 );
