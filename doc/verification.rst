@@ -1051,7 +1051,10 @@ flight, the saturated towers of two crossings, the last two rows of keys
 and seeds of the previous row group, the row densities of two crossings,
 and the jets of each group until the group leaves the merge together with
 the list of the previous clock. Lags are taken from the ``SFJ_LAT_*``
-defines or matched through the token's group.
+defines or matched through the token's group. The copies of two
+crossings are picked by the order of the first slots and not by the
+crossing number, because an orbit of one crossing gives every crossing
+the number 0.
 
 Verilator keeps a separate count for each instance, but merges the points
 of a generate loop into one. The checkers therefore instantiate their
@@ -1124,6 +1127,7 @@ Point                                             Reached when                  
 ``sfj_pu_cov`` ``c_height_9x9_4``                 The same for 9x9 and half height 4                                                                                                       ``tall_random``
 ``sfj_pu_cov`` ``c_height_9x9_5``                 The same for 9x9 and half height 5                                                                                                       ``tall_random``
 ``sfj_pu_cov`` ``c_height_9x9_6``                 The same for 9x9 and half height 6                                                                                                       ``tall_random``
+``sfj_pu_cov`` ``c_number_repeated``              Two consecutive crossings reach the pileup stage of the pileup unit with one crossing number                                             ``orbit1_height_swap``
 ``sfj_cal_cov`` ``c_et_bin0``                     ET bin 0 selected from the active edges                                                                                                  ``lone_tower``
 ``sfj_cal_cov`` ``c_et_bin1``                     ET bin 1 selected from the active edges                                                                                                  ``random``
 ``sfj_cal_cov`` ``c_et_bin2``                     ET bin 2 selected from the active edges                                                                                                  ``random``

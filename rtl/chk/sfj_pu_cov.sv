@@ -84,7 +84,8 @@ module sfj_pu_cov (
     input logic [                      `SFJ_ET_W-1:0] s_cfg_cap,
     input logic [                 `SFJ_HEIGHTS_W-1:0] s_cfg_height,
     input logic [                     `SFJ_TOK_W-1:0] m_tok,
-    input logic [`SFJ_SIZES*`SFJ_SLOTS*`SFJ_PS_W-1:0] m_slot
+    input logic [`SFJ_SIZES*`SFJ_SLOTS*`SFJ_PS_W-1:0] m_slot,
+    input logic [                     `SFJ_TOK_W-1:0] pile_tok_reg
 );
 
   localparam int SLOTS = `SFJ_SLOTS * `SFJ_PS_W;
@@ -141,12 +142,34 @@ module sfj_pu_cov (
     return RHO_W'((total * reciprocal(count)) >> 12);
   endfunction
 
-  // Keep the row densities of two crossings, banked by the crossing number
+  // Number the crossings in their order at the cond tap and at the output
+  // Consecutive crossings can carry one crossing number (an orbit of one
+  // crossing, or crossing 0 after a relock), so the banks are picked by this
+  // serial number and matched on it as well as on the crossing number.
+  int unsigned cond_serial_reg;
+  int unsigned out_serial_reg;
+  wire cond_first = s_cond_tok[`SFJ_TOK_VALID] && s_cond_tok[`SFJ_TOK_FIRST];
+  wire out_first = m_tok[`SFJ_TOK_VALID] && m_tok[`SFJ_TOK_FIRST];
+  wire [31:0] cond_serial = cond_first ? cond_serial_reg + 1 : cond_serial_reg;
+  wire [31:0] out_serial = out_first ? out_serial_reg + 1 : out_serial_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cond_serial_reg <= 0;
+      out_serial_reg  <= 0;
+    end else begin
+      cond_serial_reg <= cond_serial;
+      out_serial_reg  <= out_serial;
+    end
+  end
+
+  // Keep the row densities of two crossings
   // The densities of a crossing are complete before its first slots leave
   // the unit, and the next crossing fills the other bank.
   logic [ROWS*RHO_W-1:0] rho_bank[2];
   logic [ROWS-1:0] known_bank[2];
   logic [`SFJ_XNUM_W-1:0] xnum_bank[2];
+  int unsigned serial_bank[2];
   logic [`SFJ_HEIGHTS_W-1:0] heights_bank[2];
   logic [`SFJ_XNUM_W-1:0] cond_xnum;
   logic [3:0] cond_group;
@@ -155,7 +178,7 @@ module sfj_pu_cov (
 
   assign cond_xnum = s_cond_tok[`SFJ_TOK_XNUM];
   assign cond_group = s_cond_tok[`SFJ_TOK_GROUP];
-  assign cond_bank = cond_xnum[0];
+  assign cond_bank = cond_serial[0];
   assign cond_take = s_cond_tok[`SFJ_TOK_VALID] && s_cond_tok[`SFJ_TOK_GVALID] && (int'(cond_group) < GROUPS);
 
   always_ff @(posedge clk) begin
@@ -166,6 +189,7 @@ module sfj_pu_cov (
       known_bank[cond_bank] <= ((cond_group == 4'd0) ? '0 : known_bank[cond_bank]) |
           (ROWS'(4'hF) << (GROUP_ROWS * int'(cond_group)));
       xnum_bank[cond_bank] <= cond_xnum;
+      serial_bank[cond_bank] <= cond_serial;
       if (cond_group == 4'd0) heights_bank[cond_bank] <= heights_now;
     end
   end
@@ -188,11 +212,14 @@ module sfj_pu_cov (
   logic [`SFJ_SIZES-1:0] jet_out;
 
   logic [`SFJ_XNUM_W-1:0] out_xnum;
+  logic out_bank;
 
   assign out_xnum = m_tok[`SFJ_TOK_XNUM];
-  assign rho_out = rho_bank[out_xnum[0]];
-  assign known_out = (xnum_bank[out_xnum[0]] == out_xnum) ? known_bank[out_xnum[0]] : '0;
-  assign heights_out = heights_bank[out_xnum[0]];
+  assign out_bank = out_serial[0];
+  assign rho_out = rho_bank[out_bank];
+  assign known_out = ((serial_bank[out_bank] == out_serial) && (xnum_bank[out_bank] == out_xnum)) ?
+      known_bank[out_bank] : '0;
+  assign heights_out = heights_bank[out_bank];
   assign heights_known = known_out[0];
 
   sfj_pu_cov_size #(
@@ -236,6 +263,24 @@ module sfj_pu_cov (
       .height_known(heights_known),
       .jet_out     (jet_out[2])
   );
+
+  // Cover two consecutive crossings with one crossing number at the pileup tap
+  logic [`SFJ_XNUM_W-1:0] pile_xnum_reg;
+  logic pile_seen_reg;
+  wire pile_first = pile_tok_reg[`SFJ_TOK_VALID] && pile_tok_reg[`SFJ_TOK_FIRST];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pile_seen_reg <= 1'b0;
+    end else if (pile_first) begin
+      pile_seen_reg <= 1'b1;
+      pile_xnum_reg <= pile_tok_reg[`SFJ_TOK_XNUM];
+    end
+  end
+
+  c_number_repeated :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pile_first && pile_seen_reg && (pile_tok_reg[`SFJ_TOK_XNUM] == pile_xnum_reg));
 
   // Cover every half height of every size on a jet that leaves the unit
   // The points sit here rather than in the size instances, because each
@@ -286,5 +331,6 @@ bind sfj_pu sfj_pu_cov u_sfj_pu_cov (
     .s_cfg_cap   (s_cfg_cap),
     .s_cfg_height(s_cfg_height),
     .m_tok       (m_tok),
-    .m_slot      (m_slot)
+    .m_slot      (m_slot),
+    .pile_tok_reg(pile_tok_reg)
 );
