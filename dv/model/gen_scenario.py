@@ -156,6 +156,11 @@ Scenarios and their named seeds:
                       clears, ARM and STOP and a reset while faulty lane
                       frames arrive and no orbit marker locks the block,
                       so that no crossing is issued and no frame leaves
+  orbit1_height_swap  131  ORBIT_LEN 1 from the lock, a marker in every
+                          slot, pileup in every row under PU_CAP 12,
+                          half heights (4, 5, 6) swapped in with
+                          swap_enable high and back to (2, 3, 4) after a
+                          request held by swap_enable low
   counters_saturate_long  50  crossing mismatches on every lane in 65,600
                               crossings, MISM_CNT stopping at 65535 (K)
 """
@@ -3654,6 +3659,124 @@ def confirm_no_crossing(model):
     return problems
 
 
+# Height swaps at ORBIT_LEN 1
+
+ORBIT1_TALL = (4, 5, 6)
+ORBIT1_PU_CAP = 12
+# Issue clocks of the two swapping markers and the end of the slot grid
+ORBIT1_INTENT = []
+
+
+def orbit1_physics(rng, dense):
+    """Pileup of at least 1 in every tower, jets long in eta and round ones."""
+    et = pileup(rng, 2.5) + 1
+    for _ in range(rng.integers(6, 10) if dense else rng.integers(2, 5)):
+        elongated_jet(et, rng, rng.uniform(0, 39), rng.uniform(5, 22), rng.uniform(80, 1200), rng.uniform(1.5, 3.5),
+                      rng.uniform(0.5, 1.2))
+    for _ in range(rng.integers(1, 4)):
+        gaussian_jet(et, rng, rng.uniform(2, 37), rng.uniform(6, 21), rng.uniform(60, 700), rng.uniform(0.6, 1.2))
+    return pack(et)
+
+
+def scenario_orbit1_height_swap(sc, crossings):
+    pairs = [(ORBIT_LEN, 1), (PU_CAP, ORBIT1_PU_CAP), (NOISE_THR, 1)]
+    lock = slots_for(pairs)
+    first = lock + 6
+    second = first + 36
+    sc.__init__(sc.name, SEEDS["orbit1_height_swap"], second + 30)
+    rng = sc.rng
+
+    # Lock with ORBIT_LEN 1 and the pileup cap swapped in
+    # ORBIT_LEN is written before the lock, so the counter takes 1 at the
+    # locking marker and every orbit, the first one included, is a single
+    # crossing: every crossing is crossing 0 and every phase 0 expects a
+    # marker. Written after the lock, it would take effect only at the wrap
+    # that ends a first orbit of 3,564 crossings.
+    configure_at_lock(sc, pairs, lock)
+    sc.number(lock, 1)
+    dense = {first - 1, first, second - 1, second}
+    for k in range(lock, sc.slots):
+        sc.mark(k)
+        sc.set_towers(k, orbit1_physics(rng, k in dense))
+    sc.note(lock, "ORBIT_LEN 1, a marker in phase 0 of every slot, swap_enable stays high")
+
+    # Request the tall set with swap_enable already high
+    # The lock's busy window ends in phase 1 of slot lock + 4, so the
+    # write lands in the shadow copy and joins the next marker's swap.
+    clock = sc.write(sc.clock(first - 1), WIN_HEIGHT, win_height(ORBIT1_TALL))
+    clock = sc.write(sc.free(clock), CTRL, SWAP_REQ)
+    sc.read(sc.free(clock), STATUS)
+    marker = sc.clock(first)
+    sc.note(first, f"half heights {ORBIT1_TALL} swapped in")
+    for offset in (1, 5, 46, 50):
+        sc.read(marker + offset, STATUS)
+    sc.read(marker + 9, WIN_HEIGHT)
+
+    # Hold the square set over two markers with swap_enable low
+    sc.swen(first + 5, 0)
+    clock = sc.write(sc.clock(second - 3, 2), WIN_HEIGHT, win_height(SQUARE_HEIGHTS))
+    clock = sc.write(sc.free(clock), CTRL, SWAP_REQ)
+    clock = sc.read(sc.free(clock), STATUS)
+    sc.read(sc.free(clock), WIN_HEIGHT)
+    sc.read(sc.clock(second - 1, 4), STATUS)
+
+    # Raise swap_enable in the clock of a marker
+    # The event file changes swap_enable only in phase 0, which holds a
+    # marker in every slot at ORBIT_LEN 1, so the swap happens in the clock
+    # in which swap_enable rises.
+    sc.swen(second, 1)
+    marker = sc.clock(second)
+    sc.note(second, f"half heights {SQUARE_HEIGHTS} swapped back in")
+    for offset in (1, 5, 46, 50):
+        sc.read(marker + offset, STATUS)
+    sc.read(marker + 9, WIN_HEIGHT)
+
+    # Read the timing registers at the end
+    clock = sc.reads(sc.clock(sc.slots - 4, 3), (MARKER_ERRORS, CROSSING, ORBIT_COUNT))
+    if clock > sc.clock(sc.slots - 1):
+        raise ValueError("orbit1_height_swap: reads do not fit")
+    ORBIT1_INTENT[:] = [sc.clock(first), sc.clock(second), sc.clock(sc.slots)]
+
+
+def confirm_orbit1_height_swap(model):
+    problems = []
+    first, second, end = ORBIT1_INTENT
+    inside = [(index, c) for index, c in enumerate(model.live) if c.start < end]
+    if sum(c.start >= first for _, c in inside) < 60:
+        problems.append("fewer than 60 crossings after the first swap")
+    boundary = {first - 12, first, second - 12, second}
+    for index, crossing in inside:
+        where = f"the crossing issued in clock {crossing.start}"
+        intended = ORBIT1_TALL if first <= crossing.start < second else SQUARE_HEIGHTS
+        used = crossing_heights(model, index)
+        if crossing.xnum != 0:
+            problems.append(f"{where} is crossing {crossing.xnum}")
+        if used != intended:
+            problems.append(f"{where} uses half heights {used}, intended {intended}")
+        config = model.configs[crossing.config]
+        et = corner_cases.conditioned(model.towers[index], config)[0]
+
+        # Check the pileup in every row and its share in the jets
+        if config.pu_cap != ORBIT1_PU_CAP:
+            problems.append(f"{where} has PU_CAP {config.pu_cap}")
+        below = np.where(et < config.pu_cap, et, 0)
+        if not below.sum(axis=1).all():
+            problems.append(f"{where} has a row without pileup below the cap")
+        jets = [model.results[index][s] for s in range(SIZES)]
+        if not any((fields[:, 6] < fields[:, 2] << 14).any() for fields in jets):
+            problems.append(f"{where} has no jet whose ET the pileup lowers")
+
+        # Check that the crossings beside a swap tell the two sets apart
+        if crossing.start in boundary:
+            other = ORBIT1_TALL if used == SQUARE_HEIGHTS else SQUARE_HEIGHTS
+            for s in range(SIZES):
+                sums = tall_sums(et, HALF[s], other[s])
+                if not any(sums[row, x] != w for row, x, w in jets[s][:, :3]):
+                    problems.append(f"{where}, size {s}: no jet whose window sum changes with the other set")
+    print(f"gen_scenario: {len(inside)} crossings checked for crossing 0, heights and pileup", flush=True)
+    return problems
+
+
 SCENARIOS = {
     "basic": scenario_basic,
     "random": scenario_random,
@@ -3727,6 +3850,8 @@ SCENARIOS.update({name: function for name, (function, _) in TALL_SCENARIOS.items
 SEEDS.update({name: seed for name, (_, seed) in TALL_SCENARIOS.items()})
 SCENARIOS["no_crossing"] = scenario_no_crossing
 SEEDS["no_crossing"] = 122
+SCENARIOS["orbit1_height_swap"] = scenario_orbit1_height_swap
+SEEDS["orbit1_height_swap"] = 131
 
 # Corner cases that the model must find in a scenario, at every window size
 CORNER_CASES = {
@@ -3831,6 +3956,7 @@ TALL_CASES = {
     "tall_swap": confirm_tall_swap,
     "tall_reset": confirm_tall_reset,
 }
+TALL_CASES["orbit1_height_swap"] = confirm_orbit1_height_swap
 
 KEY_CASES = {
     "plateau_wide": confirm_plateau_wide,
