@@ -678,6 +678,19 @@ Test                    Seed  Stimulus and what it checks
                               values, and the generator confirms that every crossing after
                               the relock uses square windows and holds a jet whose window
                               sum differs under the heights before the reset.
+``orbit1_height_swap``  131   ``ORBIT_LEN`` 1 written before the lock, so every crossing is
+                              crossing 0 and every slot has an expected marker in its phase
+                              0. Every tower holds pileup of at least 1 under ``PU_CAP``
+                              12. Half heights (4, 5, 6) are swapped in with
+                              ``swap_enable`` high, and (2, 3, 4) 36 crossings later, after
+                              the request was held over two markers with ``swap_enable``
+                              low. ``STATUS`` is read in M+1, M+5, M+46 and M+50 of each
+                              swap and ``WIN_HEIGHT`` after each write. The generator
+                              confirms that every crossing is crossing 0, uses the intended
+                              heights, holds pileup below the cap in every row and a jet
+                              whose ET the pileup lowers, and that the crossings on both
+                              sides of each swap hold a jet whose window sum differs under
+                              the other height set.
 ``full_occupancy_tall`` 86    As ``full_occupancy``, with every size at H 6: latency 39 on
                               every frame, none lost, every frame matched.
 ``accuracy_tall``       87    As ``accuracy``, with every size at H 6 and half of the jets
