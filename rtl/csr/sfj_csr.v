@@ -102,6 +102,7 @@ module sfj_csr (
   reg pslverr_reg;
   reg write_ok_reg;
   reg decision_reg;
+  reg open_reg;
   reg [WORD_ADDR_W-1:0] access_addr_reg;
   // The shadow registers decode their own copy of the address, marked keep,
   // because the one copy fanned out to every select and read term of the
@@ -149,10 +150,28 @@ module sfj_csr (
 
   wire setup = s_apb_psel & ~s_apb_penable;
 
+  // Find an access phase whose setup phase a reset cleared
+  // The master holds such an access until PREADY, so it is answered with an
+  // error in the next clock. It never reaches the decision flag, because its
+  // copies were not taken.
+  wire held_access = s_apb_psel & s_apb_penable & ~open_reg;
+
+  // Mark a transfer open from its setup phase until its PREADY
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open_reg <= 1'b0;
+    end else if (setup | held_access) begin
+      open_reg <= 1'b1;
+    end else if (pready_reg) begin
+      open_reg <= 1'b0;
+    end
+  end
+
   // Copy the transfer in the setup clock
   // The APB inputs arrive late in the clock, so they reach nothing but
-  // these copies and the decision flag. APB holds them through the access
-  // phase, so the copies equal the bus until the transfer completes.
+  // these copies, the decision flag, the open mark and the answer to a held
+  // access. APB holds them through the access phase, so the copies equal
+  // the bus until the transfer completes.
   always @(posedge clk) begin
     if (!rst_n) begin
       decision_reg     <= 1'b0;
@@ -258,6 +277,9 @@ module sfj_csr (
     end
   end
 
+  // Register the answer
+  // A held access has no decision and no memory access in flight, so the
+  // read data and the write stay zero for it without a gate.
   always @(posedge clk) begin
     if (!rst_n) begin
       pready_reg   <= 1'b0;
@@ -265,8 +287,8 @@ module sfj_csr (
       prdata_reg   <= 32'd0;
       write_ok_reg <= 1'b0;
     end else begin
-      pready_reg   <= pready_next;
-      pslverr_reg  <= pslverr_next;
+      pready_reg   <= pready_next | held_access;
+      pslverr_reg  <= pslverr_next | held_access;
       prdata_reg   <= prdata_next;
       write_ok_reg <= write_ok_next;
     end
