@@ -65,6 +65,7 @@ module sfj_merge_csr (
   localparam integer CTRL_CNT_CLEAR = 0;
 
   reg decision_reg;
+  reg open_reg;
   reg [WORD_ADDR_W-1:0] access_addr_reg;
   reg access_write_reg;
   reg [DELAY_W-1:0] wdata_reg;
@@ -134,6 +135,23 @@ module sfj_merge_csr (
   wire unused_apb = &{1'b0, s_apb_paddr[1:0], s_apb_pprot, s_apb_pwdata[31:DELAY_W], s_apb_pstrb[3:1]};
 
   wire setup = s_apb_psel & ~s_apb_penable;
+
+  // Find an access phase whose setup phase a reset cleared
+  // The master holds such an access until PREADY, so it is answered with an
+  // error in the next clock. It has no decision, so it returns zero and
+  // writes nothing.
+  wire held_access = s_apb_psel & s_apb_penable & ~open_reg;
+
+  // Mark a transfer open from its setup phase until its PREADY
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open_reg <= 1'b0;
+    end else if (setup | held_access) begin
+      open_reg <= 1'b1;
+    end else if (pready_reg) begin
+      open_reg <= 1'b0;
+    end
+  end
 
   // Copy the transfer in the setup clock
   always @(posedge clk) begin
@@ -268,8 +286,8 @@ module sfj_merge_csr (
       prdata_reg   <= 32'd0;
       write_ok_reg <= 1'b0;
     end else begin
-      pready_reg   <= decision_reg;
-      pslverr_reg  <= decision_reg & error;
+      pready_reg   <= decision_reg | held_access;
+      pslverr_reg  <= (decision_reg & error) | held_access;
       prdata_reg   <= {32{decision_reg & ~access_write_reg & ~error}} & read_word;
       write_ok_reg <= decision_reg & access_write_reg & ~error;
     end
