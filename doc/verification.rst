@@ -1275,6 +1275,7 @@ Point                                                  Reached when             
 ``sfj_csr_cov`` ``c_spy_in_word_83``                   An accepted access of word 83 of an input spy row, the last in the map                           ``spy_apb``
 ``sfj_csr_cov`` ``c_spy_in_word_84_refused``           An access of word 84 of an input spy row, refused with PSLVERR                                   ``spy_apb``
 ``sfj_csr_cov`` ``c_spy_out_word_15``                  An accepted access of word 15 of an output spy row, the last cluster frame word                  ``spy_apb``
+``sfj_csr_cov`` ``c_apb_held_reset``                   An access phase held through a reset is answered with PSLVERR in the next clock                  ``reset_apb_held``
 ====================================================== ================================================================================================ =====================
 
 No anchor of row 39 is an RoI. The core of an anchor on row 39 holds rows
@@ -2889,6 +2890,7 @@ Point                  Reached when                                             
 ``c_reset_in_slot``    A reset starts inside a slot                                              ``merge_reset``
 ``c_reset_in_frame``   A reset starts in beat 0 to 10 of an output frame                         ``merge_reset``
 ``c_apb_after_reset``  An access with its setup phase in the first clock after a reset completes ``merge_reset``
+``c_apb_held_reset``   An access phase held through a reset is answered with PSLVERR             ``merge_reset_apb_held``
 ``c_saturated_clear``  A ``CNT_CLEAR`` write completes after a counter read returned 65535       ``merge_counters``
 ``c_mht_top``          A rounded vector of 2^24                                                  ``merge_extremes``
 ``c_mht_bottom``       A rounded vector of -2^24                                                 ``merge_extremes``

@@ -178,6 +178,41 @@ module sfj_csr_chk #(
                    int'(ram_apb_word[3:0]) == out_word_number)
   else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
+  // Follow the transfer from its setup phase to its PREADY
+  // An access phase in the first clock out of reset had its setup phase
+  // before that clock, and the checks of a transfer skip it.
+  logic open;
+  always_ff @(posedge clk) begin
+    if (!rst_n) open <= 1'b0;
+    else if (setup) open <= 1'b1;
+    else if (s_apb_pready) open <= 1'b0;
+  end
+
+  wire access = s_apb_psel && s_apb_penable;
+  wire held = rst_n && !rst_n_past && access;
+
+  // Access phase held through a reset
+  a_held_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   held ##1 rst_n |-> s_apb_pready && s_apb_pslverr && s_apb_prdata == 32'd0)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
+
+  a_ready_for_transfer :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past) s_apb_pready |-> open || $past(
+      held
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
+
+  a_held_no_memory :
+  assert property (@(posedge clk) disable iff (!rst_n) held |-> !ram_apb_read ##1 !ram_apb_read)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
+
+  a_held_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n) held ##1 rst_n |-> !write_apply ##1 $stable(
+      m_cfg_height
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
+
   // Count the wait states of the transfer in progress
   logic [2:0] waits;
   logic access_write;
@@ -194,18 +229,18 @@ module sfj_csr_chk #(
 
   a_accepted_spy_word_three_waits :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-                   s_apb_pready && access_spy_word && !s_apb_pslverr |-> waits == 3'd3)
+                   open && s_apb_pready && access_spy_word && !s_apb_pslverr |-> waits == 3'd3)
   else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_refused_spy_word_one_wait :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-                   s_apb_pready && access_spy_word && s_apb_pslverr |-> waits == 3'd1)
+                   open && s_apb_pready && access_spy_word && s_apb_pslverr |-> waits == 3'd1)
   else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Copies of the setup clock and the write they decide
   a_copies_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-                   s_apb_psel && s_apb_penable |->
+                   open && access |->
                    copy_addr == s_apb_paddr && copy_write == s_apb_pwrite &&
                    (!s_apb_pwrite || (copy_wdata == s_apb_pwdata && copy_wstrb == s_apb_pstrb)))
   else sfj_chk_pkg::assertion_failed($sformatf("%m"));
@@ -232,7 +267,7 @@ module sfj_csr_chk #(
 
   a_register_read_word_held :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
-                   s_apb_pready && !access_write && !access_spy_word |-> s_apb_prdata === $past(
+                   open && s_apb_pready && !access_write && !access_spy_word |-> s_apb_prdata === $past(
       read_data
   ))
   else sfj_chk_pkg::assertion_failed($sformatf("%m"));
@@ -535,6 +570,10 @@ module sfj_csr_chk #(
   a_clu_busy_refused :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past)
                    clu_refused_done |-> s_apb_pready && s_apb_pslverr && clu_values == clu_before)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
+
+  a_held_cluster_unchanged :
+  assert property (@(posedge clk) disable iff (!rst_n) held ##1 rst_n |=> $stable(clu_values))
   else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_clu_busy_unchanged :

@@ -103,6 +103,17 @@ module sfj_csr_cov #(
                   refused && access_write && access_busy &&
                   access_addr >= ADDR_NOISE_EM && access_addr <= ADDR_TAU_EM_ISO);
 
+  // Access phase held through a reset, answered with an error
+  logic rst_n_past;
+  logic held_access;
+  always_ff @(posedge clk) begin
+    rst_n_past  <= rst_n;
+    held_access <= rst_n && !rst_n_past && s_apb_psel && s_apb_penable;
+  end
+
+  c_apb_held_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) held_access && refused);
+
   // A hadronic lane counter counts from 65534 into saturation
   logic [COUNTERS*COUNT_W-1:0] counts_prev;
   always_ff @(posedge clk) counts_prev <= counts;

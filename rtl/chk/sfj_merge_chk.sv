@@ -656,6 +656,10 @@ module sfj_merge_chk (
     else apb_step <= '0;
   end
 
+  // Note an access phase held through a reset, answered in the next clock
+  logic apb_held;
+  always_ff @(posedge clk) apb_held <= rst_n && !rst_n_past && s_apb_psel && s_apb_penable;
+
   // Skip clock 0, whose outputs no reset edge has set yet
   logic clock_seen = 1'b0;
   always_ff @(posedge clk) clock_seen <= 1'b1;
@@ -666,7 +670,7 @@ module sfj_merge_chk (
 
   a_pready_second_access_clock :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
-                   s_apb_pready |-> s_apb_psel && s_apb_penable && apb_step == 2'd2)
+                   s_apb_pready |-> s_apb_psel && s_apb_penable && (apb_step == 2'd2 || apb_held))
   else
     sfj_chk_pkg::assertion_failed($sformatf("%m"), "s_apb_pready outside the second access clock");
 
@@ -674,6 +678,11 @@ module sfj_merge_chk (
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1)
                    s_apb_psel && s_apb_penable && apb_step == 2'd2 |-> s_apb_pready)
   else sfj_chk_pkg::assertion_failed($sformatf("%m"), "no s_apb_pready in the second access clock");
+
+  a_held_pready_error :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) apb_held && rst_n |-> s_apb_pready && s_apb_pslverr)
+  else
+    sfj_chk_pkg::assertion_failed($sformatf("%m"), "held access phase not answered with an error");
 
   a_pslverr_with_pready :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) s_apb_pslverr |-> s_apb_pready)

@@ -345,6 +345,13 @@ module sfj_merge_cov (
   c_apb_after_reset :
   cover property (@(posedge clk) disable iff (!rst_n) s_apb_pready && setup_after_reset);
 
+  // Access phase held through a reset, answered with an error
+  logic held_access;
+  always_ff @(posedge clk) held_access <= rst_n && !rst_n_past && s_apb_psel && s_apb_penable;
+
+  c_apb_held_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) held_access && s_apb_pready && s_apb_pslverr);
+
   // Saturated counter read, then CNT_CLEAR
   logic [`SFM_APB_ADDR_W-1:2] access_addr;
   logic access_write;

@@ -135,6 +135,20 @@ module sfj_merge_csr_chk (
     counts_prev <= all_counts;
   end
 
+  // Follow the transfer from its setup phase to its PREADY
+  // An access phase in the first clock out of reset had its setup phase
+  // before that clock, and the checks of a transfer skip it.
+  logic open;
+  always_ff @(posedge clk) begin
+    if (!rst_n) open <= 1'b0;
+    else if (setup) open <= 1'b1;
+    else if (s_apb_pready) open <= 1'b0;
+  end
+
+  wire  held = rst_n && !rst_n_past && access;
+  logic held_prev;
+  always_ff @(posedge clk) held_prev <= held;
+
   // APB handshake
   a_ready_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_apb_pready)
@@ -149,7 +163,7 @@ module sfj_merge_csr_chk (
   else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_ready_ends_transfer :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) s_apb_pready |-> access && access_prev && setup_prev2)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) s_apb_pready && open |-> access && access_prev && setup_prev2)
   else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_no_ready_in_setup :
@@ -178,6 +192,22 @@ module sfj_merge_csr_chk (
 
   a_accepted_write_applied :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) s_apb_pready && s_apb_pwrite && !s_apb_pslverr |-> write_ok)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
+
+  // Access phase held through a reset
+  a_held_answered :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+                   held ##1 rst_n |-> s_apb_pready && s_apb_pslverr && s_apb_prdata == 32'd0 && !write_ok)
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
+
+  a_held_unchanged :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) held ##1 rst_n |=> !clear && $stable(
+      m_cfg_delay
+  ))
+  else sfj_chk_pkg::assertion_failed($sformatf("%m"));
+
+  a_ready_for_transfer :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) s_apb_pready |-> open || held_prev)
   else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Model the answer of the setup address
@@ -235,7 +265,7 @@ module sfj_merge_csr_chk (
   else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_error_by_map :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) s_apb_pready |-> s_apb_pslverr == expected_error)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || quiet_n !== 1'b1) s_apb_pready && open |-> s_apb_pslverr == expected_error)
   else sfj_chk_pkg::assertion_failed($sformatf("%m"));
 
   // Commands and configuration
