@@ -441,6 +441,16 @@ through one gate instead of through the compares.
 transfer completes while the block is in reset. It is the only output with
 a gate after its register.
 
+A flag marks a transfer open from its setup clock until its
+``s_apb_pready``, and reset clears it along with the decision flag. An
+access phase that finds no open transfer had its setup phase before a
+reset, and the master still holds it. The block answers it in the next
+clock with ``s_apb_pready`` and ``s_apb_pslverr`` high and sets the open
+flag, so it is answered once. It never sets the decision flag, so it
+starts no spy memory access, applies no write and reads zero. Its detection
+is one AND of ``s_apb_psel``, ``s_apb_penable`` and the flag, placed in
+front of the ready and error registers.
+
 Timing control to receivers
 ---------------------------
 
@@ -760,6 +770,7 @@ first access clock and answers in the second. In the setup clock it
 samples, for every register group, the word of the addressed port, and it
 picks the group in the decision clock, so a read still returns the values
 of its setup clock while the select before the sampling registers stays
-four words wide. The slot status of both frames is copied at the rx pulse
-and written two clocks later, in S+16, together with the jet and cluster
-counters and the offsets.
+four words wide. An access phase held through a reset is answered with an
+error from an open flag, as in the register block. The slot status of both
+frames is copied at the rx pulse and written two clocks later, in S+16,
+together with the jet and cluster counters and the offsets.
