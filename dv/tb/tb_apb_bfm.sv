@@ -20,8 +20,12 @@ module tb_apb_bfm
 
   state_t state = IDLE;
   int unsigned setup_clock;
+  int unsigned waited;
+  bit held;
   int unsigned transfers = 0;
+  int unsigned held_transfers = 0;
   int unsigned errors = 0;
+  bit stuck = 0;
 
   initial begin
     psel = 1'b0;
@@ -63,11 +67,24 @@ module tb_apb_bfm
     pstrb <= write ? strobe : 4'd0;
     pprot <= 3'd0;
     setup_clock = clock;
+    waited = 0;
+    held = 0;
     state = SETUP;
   endtask
 
   // Advance after the pins of one clock were sampled
   task automatic tick(input int unsigned clock);
+    if (state == IDLE)
+      return;
+
+    // Hold the transfer through a reset, as an APB master does not see it
+    if (!rst_n) begin
+      if (!held)
+        $display("tb: clock %0d: APB transfer to %04h set up in clock %0d held through reset", clock,
+                 paddr, setup_clock);
+      held = 1;
+    end
+
     case (state)
       SETUP: begin
         if (clock == setup_clock) begin
@@ -76,19 +93,24 @@ module tb_apb_bfm
         end
       end
       ACCESS: begin
-        if (!rst_n) begin
-          // A reset ends the transfer without a response, so drop it
-          $display("tb: clock %0d: APB transfer set up in clock %0d cut by reset", clock, setup_clock);
-          release_bus();
-          state = IDLE;
-        end else if (pready === 1'b1) begin
+        if (pready === 1'b1) begin
+          if (held) begin
+            $display("tb: clock %0d: APB transfer to %04h set up in clock %0d completed after reset",
+                     clock, paddr, setup_clock);
+            held_transfers++;
+          end
           release_bus();
           state = IDLE;
           transfers++;
-        end else if (clock - setup_clock > STUCK_LIMIT) begin
-          $display("ERROR: tb: clock %0d: APB transfer set up in clock %0d has no PREADY after %0d clocks",
-                   clock, setup_clock, STUCK_LIMIT);
+        end else if (rst_n) begin
+          waited++;
+        end
+        // Count the clocks with rst_n high over every reset that holds the transfer
+        if (state == ACCESS && waited > STUCK_LIMIT) begin
+          $display("ERROR: tb: clock %0d: APB transfer to %04h set up in clock %0d has no PREADY in %0d clocks out of reset",
+                   clock, paddr, setup_clock, STUCK_LIMIT);
           errors++;
+          stuck = 1;
           release_bus();
           state = IDLE;
         end

@@ -100,6 +100,7 @@ module tb_out_monitor
   int unsigned cover_register_waits = 0;
   int unsigned cover_spy_memory_waits = 0;
   int unsigned cover_first_clock_access = 0;
+  int unsigned cover_held = 0;
   int unsigned cover_cut_beat[BEATS] = '{default: 0};
   int unsigned last_frame_clock = 0;
   int unsigned reset_end_clock = 0;
@@ -107,6 +108,7 @@ module tb_out_monitor
 
   // APB observation
   bit apb_in_transfer = 0;
+  bit apb_held = 0;
   int unsigned apb_setup_clock;
   bit [15:0] apb_setup_addr;
   bit [31:0] orbit_len_reg = ORBIT_LEN_RESET;
@@ -372,13 +374,17 @@ module tb_out_monitor
     int unsigned waits;
     string kind;
 
-    if (psel && !penable && rst_n) begin
-      if (reset_recorded && clock == reset_end_clock)
+    if (psel && !penable) begin
+      if (rst_n && reset_recorded && clock == reset_end_clock)
         cover_first_clock_access++;
       apb_in_transfer = 1;
+      apb_held = 0;
       apb_setup_clock = clock;
       apb_setup_addr = paddr;
     end
+    if (!rst_n && apb_in_transfer)
+      apb_held = 1;
+
     // No transfer completes in a clock in which rst_n is low
     if (psel && penable && pready === 1'b1 && !rst_n) begin
       fail($sformatf("PREADY completed a transfer of %04h in reset, %0d clocks after its setup",
@@ -386,17 +392,21 @@ module tb_out_monitor
       apb_in_transfer = 0;
       return;
     end
-    if (!rst_n)
-      apb_in_transfer = 0;
-    if (!(psel && penable && pready === 1'b1 && rst_n))
+    if (!(psel && penable && pready === 1'b1))
       return;
 
     // Completion in this clock
     kind = pwrite ? "write" : "read";
     waits = apb_in_transfer ? clock - apb_setup_clock - 1 : 0;
-    if (!apb_in_transfer)
+    if (!apb_in_transfer) begin
       fail("PREADY completed a transfer that had no setup phase");
-    else if (spy_memory(apb_setup_addr) && !pslverr) begin
+    end else if (apb_held) begin
+      // A held transfer is answered in the clock after the first clock out of reset
+      if (clock != reset_end_clock + 1 || pslverr !== 1'b1 || prdata !== 32'd0)
+        fail($sformatf("%s of %04h held through the reset that ended in clock %0d: completed with PSLVERR %b and PRDATA %08h",
+                       kind, apb_setup_addr, reset_end_clock, pslverr, prdata));
+      cover_held++;
+    end else if (spy_memory(apb_setup_addr) && !pslverr) begin
       if (waits != SPY_WAIT_STATES)
         fail($sformatf("spy memory %s of %04h answered with %0d wait states", kind, apb_setup_addr, waits));
       else
@@ -421,7 +431,7 @@ module tb_out_monitor
       fail($sformatf("register %s of %04h completed, but no response is listed for this clock",
                      kind, paddr));
     end else begin
-      seen = pwrite ? 32'd0 : prdata;
+      seen = prdata;
       if ((seen & expect_response_mask[0]) != (expect_response_data[0] & expect_response_mask[0])
           || pslverr !== expect_response_error[0])
         fail($sformatf("register %s of %04h: expected data %08h (mask %08h) error %0d, seen %08h error %0d",

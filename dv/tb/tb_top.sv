@@ -574,7 +574,7 @@ module tb_top;
                  clock, (clock - base) / BEATS, u_monitor.frames_matched,
                  u_monitor.cluster_frames_matched, u_monitor.responses_matched,
                  u_monitor.errors + errors, sfj_chk_pkg::failures);
-      if (u_watchdog.fired ||
+      if (u_watchdog.fired || u_apb.stuck ||
           u_monitor.errors + errors + u_apb.errors + sfj_chk_pkg::failures >= max_errors) begin
         $display("ERROR: tb: clock %0d: run stopped early", clock);
         errors++;
@@ -632,8 +632,8 @@ module tb_top;
              u_monitor.cover_back_to_back, u_monitor.cover_wrap, u_monitor.cover_relock,
              u_monitor.cover_slave_error, u_monitor.cover_wait_states,
              u_monitor.cover_first_clock_access, u_monitor.frames_cut_listed[JET_FRAME]);
-    $display("tb: cover register accesses with one wait state %0d, spy memory accesses with three %0d",
-             u_monitor.cover_register_waits, u_monitor.cover_spy_memory_waits);
+    $display("tb: cover register accesses with one wait state %0d, spy memory accesses with three %0d, transfers held through reset %0d",
+             u_monitor.cover_register_waits, u_monitor.cover_spy_memory_waits, u_monitor.cover_held);
     if (u_monitor.records_consumed != u_monitor.records_total) begin
       $display("ERROR: tb: %0d of %0d expected records consumed", u_monitor.records_consumed,
                u_monitor.records_total);
