@@ -85,8 +85,9 @@ Scenarios and their named seeds:
   reset_apb           37  spy memory reads and writes whose access phase is
                           cut by a reset, unlocked and idle or under
                           traffic, register reads and writes cut in their
-                          wait state and in their completion clock, and an
-                          access in the first clock after each reset
+                          wait state and in their completion clock, each
+                          held to the clock after the reset and followed
+                          by an access
   reset_config        38  a configuration swapped in at the lock, then a reset
                           in traffic: frames after the relock use the reset
                           configuration and the shadow copy reads its reset
@@ -284,6 +285,8 @@ APB_SPACING = 4
 SPY_SPACING = 11
 # Clocks from the setup phase of a register write to its completion
 WRITE_DONE = 2
+# Clocks from the setup phase of an accepted spy memory access to its completion
+SPY_DONE = 4
 
 
 def transfer_length(addr):
@@ -1937,15 +1940,21 @@ def align_end(sc, grid):
 def grid_reset(sc, clock, count, text):
     """Reset for count clocks from an absolute clock; returns the first clock after it.
 
-    A transfer whose access phase the reset cuts keeps the bus only up to the reset.
+    A transfer that the reset meets before it completes, or whose setup
+    phase falls in it, keeps the bus until the clock after the reset, so the
+    next one can start 2 clocks later.
     """
+    restart = clock + count
+    held_done = sc.__dict__.setdefault("held_done", {})
     for index, (setup, taken) in enumerate(sc.apb_setups):
-        if setup < clock < setup + taken:
-            sc.apb_setups[index] = (setup, clock - setup)
+        done = setup + (SPY_DONE if taken in (SPY_SPACING, SPY_DONE + 1) else WRITE_DONE)
+        if setup <= clock <= held_done.get(setup, done) or clock <= setup < restart:
+            held_done[setup] = restart + 1
+            sc.apb_setups[index] = (setup, restart + (2 if sc.back_to_back else 3) - setup)
     slot, phase = sc.events.locate(clock)
     sc.reset_at(slot, phase, count)
     sc.note(slot, text)
-    return clock + count
+    return restart
 
 
 def scenario_reset_frame(sc, crossings):
@@ -2066,42 +2075,43 @@ def scenario_reset_apb(sc, crossings):
     spy_lanes_idle(sc, 0, lock - 2)
 
     # Unlocked and idle: a memory read cut in its first access clock, a
-    # memory write cut in its second
+    # memory write cut in its second. Each cut transfer is held until the
+    # clock after the reset, so the next access starts 2 clocks later.
     setup = sc.clock(1, 2)
     sc.read(setup, SPY_IN(3, 7))
     restart = grid_reset(sc, setup + 1, 1, "one-clock reset in the access phase of a spy memory read")
-    sc.read(restart, SPY_OUT(2, 1))
+    sc.read(restart + 3, SPY_OUT(2, 1))
     setup = sc.clock(3, 5)
     sc.write(setup, SPY_IN(40, 0), 0x12345678)
     restart = grid_reset(sc, setup + 2, 3, "reset in the second access clock of a spy memory write")
-    sc.read(restart, STATUS)
+    sc.read(restart + 3, STATUS)
     setup = sc.clock(5, 1)
     sc.write(setup, SPY_OUT(90, 6), 0xCAFEF00D, 0x6)
     restart = grid_reset(sc, setup + 1, 5, "reset in the first access clock of a spy memory write")
-    sc.write(restart, SPY_OUT(90, 6), 0x89ABCDEF, 0x9)
+    sc.write(restart + 3, SPY_OUT(90, 6), 0x89ABCDEF, 0x9)
     sc.read(restart + 20, SPY_OUT(90, 6))
 
     # Unlocked and idle: register reads cut in their wait state and in their completion clock
     setup = sc.clock(9, 4)
     sc.read(setup, ORBIT_LEN)
     restart = grid_reset(sc, setup + 1, 1, "one-clock reset in the wait state of a register read")
-    sc.read(restart, CROSSING)
+    sc.read(restart + 3, CROSSING)
     setup = sc.clock(12, 3)
     sc.read(setup, 0x0000)
     restart = grid_reset(sc, setup + 2, 2, "reset in the clock in which a register read would complete")
-    sc.read(restart, STATUS)
+    sc.read(restart + 3, STATUS)
 
     # Unlocked and idle: register writes cut in their wait state and in their completion clock
     setup = sc.clock(14, 2)
     sc.write(setup, ORBIT_LEN, 0x123)
     restart = grid_reset(sc, setup + 1, 1, "one-clock reset in the wait state of a register write")
-    sc.read(restart, ORBIT_LEN)
+    sc.read(restart + 3, ORBIT_LEN)
     setup = sc.clock(16, 5)
     sc.write(setup, SEED_THR(1), 0x2A)
     restart = grid_reset(sc, setup + 2, 2, "reset in the clock in which a register write would complete")
-    sc.write(restart, SEED_THR(2), 0x33)
-    sc.read(restart + 4, SEED_THR(1))
-    sc.read(restart + 8, SEED_THR(2))
+    sc.write(restart + 3, SEED_THR(2), 0x33)
+    sc.read(restart + 7, SEED_THR(1))
+    sc.read(restart + 11, SEED_THR(2))
 
     # Locked with traffic
     grid = sc.clock(lock)
@@ -2109,14 +2119,14 @@ def scenario_reset_apb(sc, crossings):
     setup = grid + 12 * 6 + 3
     sc.read(setup, SPY_OUT(5, 4))
     restart = grid_reset(sc, setup + 2, 2, "reset in the access phase of a spy memory read under traffic")
-    sc.write(restart, SPY_IN(7, 41), 0x0BADBEEF)
+    sc.write(restart + 3, SPY_IN(7, 41), 0x0BADBEEF)
     grid_mark(sc, restart + 1, "relock one clock after the end of reset")
     sc.read(restart + 20, SPY_IN(7, 41))
     grid = restart + 1
     setup = grid + 12 * 7 + 9
     sc.write(setup, SPY_IN(7, 41), 0x55AA55AA, 0x3)
     restart = grid_reset(sc, setup + 1, 1, "one-clock reset in the access phase of a spy memory write under traffic")
-    sc.read(restart, SPY_IN(7, 41))
+    sc.read(restart + 3, SPY_IN(7, 41))
     grid_mark(sc, restart, "relock in the first clock after reset")
     sc.read(restart + 12 * 5 + 4, LATENCY)
     align_end(sc, restart)
@@ -3840,6 +3850,7 @@ KEY_CASES = {
 QUIET_CASES = {
     "no_crossing": confirm_no_crossing,
 }
+
 
 
 def _purposes():

@@ -55,6 +55,7 @@ WRAP_DELAY = range(0, 3)
 RECIPROCAL = np.array([0] + [((1 << 27) // n + 1) // 2 for n in range(1, COLUMNS + 1)], np.int64)
 
 EXPECT_TITLE = "sfj-expect 2"
+HELD_NOTE = "access phase held through a reset: PSLVERR, PRDATA zero, no effect"
 
 # Registers
 ID_VALUE = 0x53464A04
@@ -777,7 +778,8 @@ class Model:
         self.spy = Spy(clock)
         self.spy.stop_writes = sorted(
             setup + DECISION_DELAY + WAIT_STATES for setup, kind, addr, data, strb in self.streams.apb
-            if kind == "W" and (addr & 0xFFFC) == SPY_CMD and data & SPY_STOP and strb & 1)
+            if kind == "W" and (addr & 0xFFFC) == SPY_CMD and data & SPY_STOP and strb & 1
+            and self._held(setup, setup + DECISION_DELAY + WAIT_STATES) is None)
         self.spies.append(self.spy)
         self.ctrl_due = {}
         self.status_changes = [(clock, None, 0)]
@@ -945,8 +947,9 @@ class Model:
             if previous is not None and setup <= previous:
                 raise ValueError(f"APB transfer in clock {setup} starts before the previous one has completed")
             transfers[setup] = transfer
-            # A reset in the access phase ends the transfer
-            previous = min(setup + DECISION_DELAY + self._wait_states(transfer), self._next_reset(setup + 1))
+            done = setup + DECISION_DELAY + self._wait_states(transfer)
+            held = self._held(setup, done)
+            previous = done if held is None else held
 
         in_reset = True
         self._reset_state(0)
@@ -958,7 +961,7 @@ class Model:
                     self._reset_start(clock)
                 in_reset = True
                 if clock in transfers:
-                    raise Ambiguous(f"APB transfer with its setup phase in reset in clock {clock}")
+                    self._transfer(transfers[clock])
                 continue
             if in_reset:
                 in_reset = False
@@ -974,8 +977,7 @@ class Model:
             if marker[clock]:
                 self._marker(clock)
             if clock in transfers:
-                self._apb(transfers[clock])
-                self._cut_by_reset(clock)
+                self._transfer(transfers[clock])
             if self.snapshot_at == clock:
                 self.configs[self.active] = Config(self.shadow)
                 self.snapshot_at = None
@@ -995,22 +997,38 @@ class Model:
 
     # APB
 
-    def _cut_by_reset(self, setup):
-        """Drop the response of a transfer whose access phase meets a reset.
+    def _held(self, setup, done):
+        """Completion clock of a transfer that a reset holds, or None when none meets it.
 
-        PREADY is low in every clock in which rst_n is low, so a reset that
-        starts in the completion clock or earlier ends the transfer without a
-        response, and the reset undoes its effect.
+        A reset from the setup clock to the completion clock holds the access
+        phase, which completes in the clock after the first clock with rst_n
+        high again. A reset in that clock holds it once more.
         """
-        done = self.responses[-1][0]
-        reset = self._next_reset(setup + 1)
-        if reset > done:
-            return
-        self.responses.pop()
-        position = len(self.responses)
-        for pending in (self.deferred, self.spy_deferred):
-            if pending and pending[-1][0] == position:
-                pending.pop()
+        low = self.streams.rst_low
+        if not low[setup : done + 1].any():
+            return None
+        clock = setup + int(np.argmax(low[setup:]))
+        while True:
+            ends = np.flatnonzero(~low[clock:])
+            if not ends.size or clock + int(ends[0]) + 1 >= len(low):
+                raise Ambiguous(f"APB transfer with its setup phase in clock {setup} is held past the end of the file")
+            done = clock + int(ends[0]) + 1
+            if not low[done]:
+                return done
+            clock = done
+
+    def _transfer(self, transfer):
+        # Decide a held transfer before it can act, since it has no effect
+        setup, kind, addr = transfer[:3]
+        decision = setup + DECISION_DELAY
+        held = self._held(setup, decision + WAIT_STATES)
+        if held is None and classify(addr & 0xFFFC) == "spy memory" \
+                and not self.spy.busy_at(decision, decision, "spy memory access"):
+            held = self._held(setup, decision + SPY_WAIT_STATES)
+        if held is None:
+            self._apb(transfer)
+        else:
+            self._respond(held, 0, 1, HELD_NOTE)
 
     def _respond(self, clock, data, error, note=None):
         self.responses.append([clock, data, error, note])
@@ -1735,7 +1753,8 @@ class Model:
                 text = merge_values(data)
             else:
                 text = f"{data:08x}"
-            records.append((clock, 2, f"R {clock} {text} {error}", note if "x" in text and data is not None else None))
+            shown = note == HELD_NOTE or ("x" in text and data is not None)
+            records.append((clock, 2, f"R {clock} {text} {error}", note if shown else None))
         records.sort(key=lambda r: (r[0], r[1]))
         with open(path, "w") as out:
             out.write(EXPECT_TITLE + "\n")
