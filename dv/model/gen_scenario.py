@@ -159,6 +159,12 @@ Scenarios and their named seeds:
                       so that no crossing is issued and no frame leaves
   counters_saturate_long  50  crossing mismatches on every lane in 65,600
                               crossings, MISM_CNT stopping at 65535 (K)
+  reset_apb_held  130 register and accepted spy memory transfers held
+                      through resets that start in each clock of the
+                      transfer, in its setup clock, twice in a row and
+                      around a setup phase in reset, each followed by an
+                      access and reads that show no effect, and accesses
+                      set up in the first clock after a reset
 """
 
 import argparse
@@ -2132,6 +2138,86 @@ def scenario_reset_apb(sc, crossings):
     align_end(sc, restart)
 
 
+def held_transfer(sc, setup, record, resets, after):
+    """A transfer held through resets given as (first clock, length), then the accesses of after back to back.
+
+    Returns the clock after the last access.
+    """
+    sc._apb(setup, record)
+    for clock, count in resets:
+        kind = "read" if record[0] == "R" else "write"
+        grid_reset(sc, clock, count, f"{count}-clock reset from clock {clock}, {kind} of {record[1]:04x} set up in clock {setup}")
+    done = sc.held_done[setup]
+    HELD_INTENT.append((setup, done))
+    clock = done + 1
+    for record in after:
+        clock = sc._apb(clock, record)
+    return clock
+
+
+def scenario_reset_apb_held(sc, crossings):
+    ident = 0x0000
+    sc.__init__(sc.name, SEEDS["reset_apb_held"], 90)
+    sc.back_to_back = True
+    HELD_INTENT.clear()
+    clock = sc.clock(1)
+
+    # ID read with rst_n low in the first access clock only
+    clock = held_transfer(sc, clock, ("R", ident, 0, 0), [(clock + 1, 1)], [("R", ident, 0, 0)])
+
+    # Resets first low in the setup clock, the decision clock and the completion clock, 1 to 3 clocks long
+    value = 0x11
+    for offset in range(3):
+        for count in range(1, 4):
+            clock = sc.clock(sc.events.locate(clock)[0] + 2)
+            clock = held_transfer(sc, clock, ("R", ident, 0, 0), [(clock + offset, count)],
+                                  [("R", ident, 0, 0)])
+            clock = sc.clock(sc.events.locate(clock)[0] + 2)
+            clock = held_transfer(sc, clock, ("W", SEED_THR(0), value, 0xF), [(clock + offset, count)],
+                                  [("W", SEED_THR(1), value + 1, 0xF), ("R", SEED_THR(0), 0, 0),
+                                   ("R", SEED_THR(1), 0, 0)])
+            value += 2
+
+    # NOISE_THR and ORBIT_LEN writes held, read back at their reset values
+    clock = sc.clock(sc.events.locate(clock)[0] + 2)
+    clock = held_transfer(sc, clock, ("W", NOISE_THR, 2, 0xF), [(clock + 2, 2)], [("R", NOISE_THR, 0, 0)])
+    clock = sc.clock(sc.events.locate(clock)[0] + 2)
+    clock = held_transfer(sc, clock, ("W", ORBIT_LEN, 0x155, 0xF), [(clock + 1, 1)], [("R", ORBIT_LEN, 0, 0)])
+
+    # Accepted spy memory reads and writes cut in each wait state and in the completion clock
+    for offset in range(1, 5):
+        count = 1 + offset % 3
+        word = SPY_IN(5 * offset, 3 + offset)
+        clock = sc.clock(sc.events.locate(clock)[0] + 2)
+        clock = held_transfer(sc, clock, ("R", word, 0, 0), [(clock + offset, count)],
+                              [("W", word, 0xA5000000 | offset, 0xF), ("R", word, 0, 0)])
+        word = SPY_OUT(7 * offset, 2 * offset)
+        clock = sc.clock(sc.events.locate(clock)[0] + 2)
+        clock = held_transfer(sc, clock, ("W", word, 0x5A5A0000 | offset, 0xF), [(clock + offset, count)],
+                              [("R", word, 0, 0), ("R", SPY_CTRL, 0, 0)])
+
+    # Held twice: a second reset in the clock in which the held read would complete
+    clock = sc.clock(sc.events.locate(clock)[0] + 2)
+    clock = held_transfer(sc, clock, ("R", ident, 0, 0), [(clock + 1, 2), (clock + 4, 1)], [("R", ident, 0, 0)])
+
+    # Setup phases inside a reset: in its middle and in its last clock
+    clock = sc.clock(sc.events.locate(clock)[0] + 2)
+    clock = held_transfer(sc, clock + 1, ("R", ident, 0, 0), [(clock, 4)], [("R", ident, 0, 0)])
+    clock = sc.clock(sc.events.locate(clock)[0] + 2)
+    clock = held_transfer(sc, clock + 2, ("W", ORBIT_LEN, 0x2AA, 0xF), [(clock, 3)], [("R", ORBIT_LEN, 0, 0)])
+
+    # Setup phases in the first clock after a reset that holds no transfer complete normally
+    clock = sc.clock(sc.events.locate(clock)[0] + 2)
+    restart = grid_reset(sc, clock, 2, "2-clock reset, then a write in the first clock after it")
+    clock = sc.write(restart, SEED_THR(2), 0x66)
+    clock = sc.read(clock, SEED_THR(2))
+    clock = sc.clock(sc.events.locate(clock)[0] + 2)
+    restart = grid_reset(sc, clock, 1, "1-clock reset, then an ID read in the first clock after it")
+    clock = sc.read(restart, ident)
+    if sc.events.locate(clock)[0] >= sc.slots - 1:
+        raise ValueError("reset_apb_held: the transfers do not fit")
+
+
 def scenario_reset_config(sc, crossings):
     mask_cells = [(12, 9), (20, 14), (27, 17)]
     words = mask_words(mask_cells)
@@ -3737,6 +3823,8 @@ SCENARIOS.update({name: function for name, (function, _) in TALL_SCENARIOS.items
 SEEDS.update({name: seed for name, (_, seed) in TALL_SCENARIOS.items()})
 SCENARIOS["no_crossing"] = scenario_no_crossing
 SEEDS["no_crossing"] = 122
+SCENARIOS["reset_apb_held"] = scenario_reset_apb_held
+SEEDS["reset_apb_held"] = 130
 
 # Corner cases that the model must find in a scenario, at every window size
 CORNER_CASES = {
@@ -3851,6 +3939,26 @@ QUIET_CASES = {
     "no_crossing": confirm_no_crossing,
 }
 
+# Transfers held through a reset, as (setup clock, completion clock)
+HELD_INTENT = []
+
+
+def confirm_reset_apb_held(model):
+    responses = {response[0]: response for response in model.responses}
+    problems = []
+    for setup, done in HELD_INTENT:
+        response = responses.get(done)
+        if response is None or response[1] != 0 or response[2] != 1:
+            problems.append(f"the transfer set up in clock {setup} has no PSLVERR response with PRDATA zero "
+                            f"in clock {done}")
+    print(f"gen_scenario: {len(HELD_INTENT) - len(problems)} of {len(HELD_INTENT)} held transfers answered "
+          "in the clock after their reset", flush=True)
+    return problems
+
+
+HELD_CASES = {
+    "reset_apb_held": confirm_reset_apb_held,
+}
 
 
 def _purposes():
@@ -3995,7 +4103,7 @@ def main():
 
     # Confirm the missing-HT, elongated-window, key-decision and no-crossing cases in the model
     for kind, cases in (("missing-HT", MHT_CASES), ("elongated-window", TALL_CASES), ("key-decision", KEY_CASES),
-                        ("no-crossing", QUIET_CASES)):
+                        ("no-crossing", QUIET_CASES), ("held-transfer", HELD_CASES)):
         if args.scenario not in cases:
             continue
         print(f"gen_scenario: running the model on {args.out} for the {kind} cases", flush=True)
