@@ -77,8 +77,8 @@ word carry zero. The trailer CRC is computed over words 0 to 10 before
 ``crcbad`` is applied. Clock c means that the design samples the inputs,
 and the testbench samples the outputs, at rising edge c. A generated file
 starts an APB transfer at least 2 clocks after the previous one completes,
-except ``register_read_edges``, which starts a transfer as early as the
-clock after the previous one completes.
+except ``register_read_edges`` and ``reset_apb_held``, which start a
+transfer as early as the clock after the previous one completes.
 
 Expected file
 -------------
@@ -105,6 +105,14 @@ frame, then a response:
    every later clock from there. It refuses a shadow write, a spy memory
    access and a write to ``SPY_CTRL``, ``SPY_PLAY`` or ``SPY_CMD`` from the
    swap and spy state of the decision clock.
+
+   A transfer that a reset meets before it completes, or whose setup phase
+   falls in a reset, is held on the bus. Let f be the first clock with
+   ``rst_n`` high after that reset. The model lists the transfer in clock
+   f+1 with data ``00000000`` and err 1, a write included, and a comment
+   line above the record. It applies nothing of the transfer. When a
+   second reset starts in clock f+1, the transfer is held again and listed
+   in the clock after that reset.
 
 ``C c n b0 ... b(n-1)``
    A frame whose beat 0 is sampled in clock c and that a reset first
@@ -247,12 +255,12 @@ Cases the model refuses
 
 The model stops with an error instead of guessing in these cases:
 
-* an APB transfer whose setup phase falls in reset (a transfer whose
-  completion would come in a reset clock gets no response);
 * an ``ARM`` that would be accepted while locked, unless it completes in
   phase 9, because the first recorded crossing would depend on how the
   block decides it;
 * a ``STOP`` of a recording that completes in phase 10, 11, 0 or 1;
+* an APB transfer held through a reset that would complete after the last
+  clock of the file;
 * an access whose decision clock falls inside the window of a spy change
   that decides its acceptance, and a ``SPY_TAG`` read while the ring
   records;
@@ -333,6 +341,8 @@ Scenario                Content
 ``reset_frame``         Resets first sampled in several beats of an output frame
 ``reset_spy``           Resets while the spy is armed, triggered and playing back
 ``reset_apb``           Resets that cut spy memory accesses and register reads
+``reset_apb_held``      Transfers held through resets that start in each of their
+                        clocks, accesses right after them
 ``reset_config``        A reset after a swap, the reset configuration afterwards
 ``registers``           Reset values, strobes, errors, clears meeting events
 ``accuracy``            10,000 crossings for the ET accuracy target
@@ -427,7 +437,9 @@ Scenario          Confirmed at every size
 crossing, that every core column holds a tower at or above the seed with no
 other such tower within 2 rows and 2 columns, which makes it a candidate at
 every size. For ``no_crossing`` the generator runs the model and fails when
-it issues a crossing or gives no APB response.
+it issues a crossing or gives no APB response. For ``reset_apb_held`` it
+runs the model and fails unless every held transfer that the scenario sets
+up is answered with ``PSLVERR`` and zero data in the clock after its reset.
 
 Accuracy
 --------

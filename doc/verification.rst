@@ -23,8 +23,8 @@ Module                 Role
 ``tb_top``             Clock, ``sfj_top``, event reader, clock-by-clock scheduler, report
 ``tb_lane_bfm``        Builds every lane frame (header, ten data words, trailer with
                        CRC-32) and presents the 56 lane words clock by clock
-``tb_apb_bfm``         APB4 master: setup and access phases, waits for ``s_apb_pready``,
-                       drives ``PSTRB`` on writes and ``PPROT`` 0
+``tb_apb_bfm``         APB4 master: setup and access phases, waits for ``s_apb_pready``
+                       through any reset, drives ``PSTRB`` on writes and ``PPROT`` 0
 ``tb_ttc_driver``      ``orbit_marker`` and ``swap_enable``
 ``tb_out_monitor``     Compares frames and responses with the expected file, checks the
                        output protocol on its own and writes the received frames
@@ -94,7 +94,8 @@ It also checks these rules on its own, without the model:
   memory access and one for every other access, read or write, refused or
   not. The monitor decides the kind from the address and ``PSLVERR``, and
   counts the accepted register accesses with one wait state and the spy
-  memory accesses with three on a ``tb: cover`` line.
+  memory accesses with three on a ``tb: cover`` line. A transfer that a
+  reset held is checked by the reset rules below instead.
 
 A frame cut by the end of the run is not compared.
 
@@ -123,10 +124,21 @@ section of :doc:`interface` this way:
   crossing issued after the next lock, 39 clocks after its nominal trailer.
 * From clock r+1 to the last clock of the reset, ``m_out_valid``,
   ``m_out_first`` and ``s_apb_pready`` are low.
-* ``s_apb_pready`` is low in every clock in which ``rst_n`` is low, so a
-  transfer whose completion would come in clock r or later ends without a
-  response, and the reset undoes its effect. The monitor fails on any
-  completion while ``rst_n`` is low.
+* ``s_apb_pready`` is low in every clock in which ``rst_n`` is low, and a
+  transfer whose completion would come in clock r or later has no effect.
+  The monitor fails on any completion while ``rst_n`` is low.
+* The APB master does not see ``rst_n``, as in a system. Once it has driven
+  the setup phase of a transfer, it keeps ``PSEL``, ``PENABLE`` from the
+  next clock, the address, the direction, the write data and the strobes
+  until ``s_apb_pready`` is high, whatever ``rst_n`` does, and it also
+  drives a transfer that the event file sets up in a reset clock. With f
+  the first clock in which ``rst_n`` is high again, such a held transfer
+  must complete in clock f+1 with ``PSLVERR`` high and ``PRDATA`` zero,
+  for a write as well as a read. The model lists that response, and the
+  monitor also checks the clock, ``PSLVERR`` and ``PRDATA`` on its own
+  from ``rst_n``. A transfer whose setup phase is in clock f completes
+  normally. Because the held transfer is still on the bus in clock f, the
+  next access can start in clock f+2 at the earliest.
 
 The model lists a cut frame as a ``C`` record that holds only the beats
 that leave. The monitor compares them bit for bit and also checks the cut
@@ -152,7 +164,10 @@ the checkers.
 
 The watchdog ends the run when listed frames went missing and no frame
 matched for 240 clocks, when the same holds for register responses, or when
-the run passes 4,000,000 clocks.
+the run passes 4,000,000 clocks. The APB master has a watchdog of its own:
+a transfer whose access phase has had 64 clocks with ``rst_n`` high without
+``s_apb_pready`` fails the run and stops it in ``tb_top``. Clocks in reset
+are not counted, because the block cannot answer while ``rst_n`` is low.
 
 Cover points
 ~~~~~~~~~~~~
@@ -163,7 +178,8 @@ drops, slips, wrong header and trailer markers, bad CRCs, lanes off,
 markers in each phase, resets in traffic, APB reads and writes, ``RESYNC``
 and ``SWAP_REQ`` writes, ``swap_enable`` changes) and what the monitor saw
 (back-to-back frames, orbit wraps, relocks, ``PSLVERR``, wait states,
-accesses in the first clock after a reset and frames cut by reset). A run
+accesses in the first clock after a reset, transfers held through a reset
+and frames cut by reset). A run
 with cut frames also prints how many were cut after each beat.
 
 Running the tests
@@ -282,10 +298,22 @@ Test                    Seed  Stimulus
 ``reset_apb``           37    Spy memory reads and writes whose access phase a reset cuts,
                               unlocked with idle lanes and under traffic, register reads and
                               writes cut in their wait state and in their completion clock,
-                              and an access in the first clock after each reset
+                              each held to the clock after the reset and followed by an
+                              access two clocks later
 ``reset_config``        38    A configuration swapped in at the lock, then a reset in
                               traffic; frames after the relock use the reset configuration
                               and the shadow registers read their reset values
+``reset_apb_held``      130   Register and accepted spy memory transfers held through
+                              resets first low in every clock of the transfer (an ``ID``
+                              read with ``rst_n`` low in its first access clock alone,
+                              resets from the setup, decision and completion clocks of 1 to
+                              3 clocks, ``NOISE_THR`` and ``ORBIT_LEN`` writes, spy memory
+                              reads and writes cut in each wait state and in the completion
+                              clock), a read held by two resets in a row, setup phases in
+                              the middle and in the last clock of a reset; each is followed
+                              back to back by an access and by reads that show no effect.
+                              Writes and reads set up in the first clock after a reset that
+                              holds no transfer complete normally
 ``register_read_edges`` 43    Register reads with their setup phase in the clock before, of
                               and after a change of ``STATUS`` (lock, swap, ``SWAP_REQ``,
                               ``RESYNC``, relock) and ``CROSSING`` (crossing, orbit wrap,
@@ -963,7 +991,8 @@ Reset while a frame is on the pins (cut frame)       ``reset_frame``, ``reset_sp
 Registers and spy idle after reset                   ``reset_frame``, ``reset_spy``
 No crossing while unlocked, lanes and registers      ``no_crossing``                       monitor, no frame expected
 Reset during spy capture and playback                ``reset_spy``
-APB transfer cut by reset                            ``reset_apb``                         monitor reset checks
+APB transfer cut by reset                            ``reset_apb``, ``reset_apb_held``     monitor reset checks, transfers held
+                                                                                           through reset
 Active configuration after reset                     ``reset_config``
 Register map, strobes, errors, counter clears        ``registers``, ``lane_errors``        ``PSLVERR``
 Read value taken in the setup clock of the read      ``register_read_edges``               model copies reading one clock late
