@@ -85,8 +85,9 @@ Scenarios and their named seeds:
   reset_apb           37  spy memory reads and writes whose access phase is
                           cut by a reset, unlocked and idle or under
                           traffic, register reads and writes cut in their
-                          wait state and in their completion clock, and an
-                          access in the first clock after each reset
+                          wait state and in their completion clock, each
+                          held to the clock after the reset and followed
+                          by an access
   reset_config        38  a configuration swapped in at the lock, then a reset
                           in traffic: frames after the relock use the reset
                           configuration and the shadow copy reads its reset
@@ -167,6 +168,12 @@ Scenarios and their named seeds:
                           request held by swap_enable low
   counters_saturate_long  50  crossing mismatches on every lane in 65,600
                               crossings, MISM_CNT stopping at 65535 (K)
+  reset_apb_held  130 register and accepted spy memory transfers held
+                      through resets that start in each clock of the
+                      transfer, in its setup clock, twice in a row and
+                      around a setup phase in reset, each followed by an
+                      access and reads that show no effect, and accesses
+                      set up in the first clock after a reset
 """
 
 import argparse
@@ -293,6 +300,8 @@ APB_SPACING = 4
 SPY_SPACING = 11
 # Clocks from the setup phase of a register write to its completion
 WRITE_DONE = 2
+# Clocks from the setup phase of an accepted spy memory access to its completion
+SPY_DONE = 4
 
 
 def transfer_length(addr):
@@ -2034,15 +2043,21 @@ def align_end(sc, grid):
 def grid_reset(sc, clock, count, text):
     """Reset for count clocks from an absolute clock; returns the first clock after it.
 
-    A transfer whose access phase the reset cuts keeps the bus only up to the reset.
+    A transfer that the reset meets before it completes, or whose setup
+    phase falls in it, keeps the bus until the clock after the reset, so the
+    next one can start 2 clocks later.
     """
+    restart = clock + count
+    held_done = sc.__dict__.setdefault("held_done", {})
     for index, (setup, taken) in enumerate(sc.apb_setups):
-        if setup < clock < setup + taken:
-            sc.apb_setups[index] = (setup, clock - setup)
+        done = setup + (SPY_DONE if taken in (SPY_SPACING, SPY_DONE + 1) else WRITE_DONE)
+        if setup <= clock <= held_done.get(setup, done) or clock <= setup < restart:
+            held_done[setup] = restart + 1
+            sc.apb_setups[index] = (setup, restart + (2 if sc.back_to_back else 3) - setup)
     slot, phase = sc.events.locate(clock)
     sc.reset_at(slot, phase, count)
     sc.note(slot, text)
-    return clock + count
+    return restart
 
 
 def scenario_reset_frame(sc, crossings):
@@ -2163,42 +2178,43 @@ def scenario_reset_apb(sc, crossings):
     spy_lanes_idle(sc, 0, lock - 2)
 
     # Unlocked and idle: a memory read cut in its first access clock, a
-    # memory write cut in its second
+    # memory write cut in its second. Each cut transfer is held until the
+    # clock after the reset, so the next access starts 2 clocks later.
     setup = sc.clock(1, 2)
     sc.read(setup, SPY_IN(3, 7))
     restart = grid_reset(sc, setup + 1, 1, "one-clock reset in the access phase of a spy memory read")
-    sc.read(restart, SPY_OUT(2, 1))
+    sc.read(restart + 3, SPY_OUT(2, 1))
     setup = sc.clock(3, 5)
     sc.write(setup, SPY_IN(40, 0), 0x12345678)
     restart = grid_reset(sc, setup + 2, 3, "reset in the second access clock of a spy memory write")
-    sc.read(restart, STATUS)
+    sc.read(restart + 3, STATUS)
     setup = sc.clock(5, 1)
     sc.write(setup, SPY_OUT(90, 6), 0xCAFEF00D, 0x6)
     restart = grid_reset(sc, setup + 1, 5, "reset in the first access clock of a spy memory write")
-    sc.write(restart, SPY_OUT(90, 6), 0x89ABCDEF, 0x9)
+    sc.write(restart + 3, SPY_OUT(90, 6), 0x89ABCDEF, 0x9)
     sc.read(restart + 20, SPY_OUT(90, 6))
 
     # Unlocked and idle: register reads cut in their wait state and in their completion clock
     setup = sc.clock(9, 4)
     sc.read(setup, ORBIT_LEN)
     restart = grid_reset(sc, setup + 1, 1, "one-clock reset in the wait state of a register read")
-    sc.read(restart, CROSSING)
+    sc.read(restart + 3, CROSSING)
     setup = sc.clock(12, 3)
     sc.read(setup, 0x0000)
     restart = grid_reset(sc, setup + 2, 2, "reset in the clock in which a register read would complete")
-    sc.read(restart, STATUS)
+    sc.read(restart + 3, STATUS)
 
     # Unlocked and idle: register writes cut in their wait state and in their completion clock
     setup = sc.clock(14, 2)
     sc.write(setup, ORBIT_LEN, 0x123)
     restart = grid_reset(sc, setup + 1, 1, "one-clock reset in the wait state of a register write")
-    sc.read(restart, ORBIT_LEN)
+    sc.read(restart + 3, ORBIT_LEN)
     setup = sc.clock(16, 5)
     sc.write(setup, SEED_THR(1), 0x2A)
     restart = grid_reset(sc, setup + 2, 2, "reset in the clock in which a register write would complete")
-    sc.write(restart, SEED_THR(2), 0x33)
-    sc.read(restart + 4, SEED_THR(1))
-    sc.read(restart + 8, SEED_THR(2))
+    sc.write(restart + 3, SEED_THR(2), 0x33)
+    sc.read(restart + 7, SEED_THR(1))
+    sc.read(restart + 11, SEED_THR(2))
 
     # Locked with traffic
     grid = sc.clock(lock)
@@ -2206,17 +2222,97 @@ def scenario_reset_apb(sc, crossings):
     setup = grid + 12 * 6 + 3
     sc.read(setup, SPY_OUT(5, 4))
     restart = grid_reset(sc, setup + 2, 2, "reset in the access phase of a spy memory read under traffic")
-    sc.write(restart, SPY_IN(7, 41), 0x0BADBEEF)
+    sc.write(restart + 3, SPY_IN(7, 41), 0x0BADBEEF)
     grid_mark(sc, restart + 1, "relock one clock after the end of reset")
     sc.read(restart + 20, SPY_IN(7, 41))
     grid = restart + 1
     setup = grid + 12 * 7 + 9
     sc.write(setup, SPY_IN(7, 41), 0x55AA55AA, 0x3)
     restart = grid_reset(sc, setup + 1, 1, "one-clock reset in the access phase of a spy memory write under traffic")
-    sc.read(restart, SPY_IN(7, 41))
+    sc.read(restart + 3, SPY_IN(7, 41))
     grid_mark(sc, restart, "relock in the first clock after reset")
     sc.read(restart + 12 * 5 + 4, LATENCY)
     align_end(sc, restart)
+
+
+def held_transfer(sc, setup, record, resets, after):
+    """A transfer held through resets given as (first clock, length), then the accesses of after back to back.
+
+    Returns the clock after the last access.
+    """
+    sc._apb(setup, record)
+    for clock, count in resets:
+        kind = "read" if record[0] == "R" else "write"
+        grid_reset(sc, clock, count, f"{count}-clock reset from clock {clock}, {kind} of {record[1]:04x} set up in clock {setup}")
+    done = sc.held_done[setup]
+    HELD_INTENT.append((setup, done))
+    clock = done + 1
+    for record in after:
+        clock = sc._apb(clock, record)
+    return clock
+
+
+def scenario_reset_apb_held(sc, crossings):
+    ident = 0x0000
+    sc.__init__(sc.name, SEEDS["reset_apb_held"], 90)
+    sc.back_to_back = True
+    HELD_INTENT.clear()
+    clock = sc.clock(1)
+
+    # ID read with rst_n low in the first access clock only
+    clock = held_transfer(sc, clock, ("R", ident, 0, 0), [(clock + 1, 1)], [("R", ident, 0, 0)])
+
+    # Resets first low in the setup clock, the decision clock and the completion clock, 1 to 3 clocks long
+    value = 0x11
+    for offset in range(3):
+        for count in range(1, 4):
+            clock = sc.clock(sc.events.locate(clock)[0] + 2)
+            clock = held_transfer(sc, clock, ("R", ident, 0, 0), [(clock + offset, count)],
+                                  [("R", ident, 0, 0)])
+            clock = sc.clock(sc.events.locate(clock)[0] + 2)
+            clock = held_transfer(sc, clock, ("W", SEED_THR(0), value, 0xF), [(clock + offset, count)],
+                                  [("W", SEED_THR(1), value + 1, 0xF), ("R", SEED_THR(0), 0, 0),
+                                   ("R", SEED_THR(1), 0, 0)])
+            value += 2
+
+    # NOISE_THR and ORBIT_LEN writes held, read back at their reset values
+    clock = sc.clock(sc.events.locate(clock)[0] + 2)
+    clock = held_transfer(sc, clock, ("W", NOISE_THR, 2, 0xF), [(clock + 2, 2)], [("R", NOISE_THR, 0, 0)])
+    clock = sc.clock(sc.events.locate(clock)[0] + 2)
+    clock = held_transfer(sc, clock, ("W", ORBIT_LEN, 0x155, 0xF), [(clock + 1, 1)], [("R", ORBIT_LEN, 0, 0)])
+
+    # Accepted spy memory reads and writes cut in each wait state and in the completion clock
+    for offset in range(1, 5):
+        count = 1 + offset % 3
+        word = SPY_IN(5 * offset, 3 + offset)
+        clock = sc.clock(sc.events.locate(clock)[0] + 2)
+        clock = held_transfer(sc, clock, ("R", word, 0, 0), [(clock + offset, count)],
+                              [("W", word, 0xA5000000 | offset, 0xF), ("R", word, 0, 0)])
+        word = SPY_OUT(7 * offset, 2 * offset)
+        clock = sc.clock(sc.events.locate(clock)[0] + 2)
+        clock = held_transfer(sc, clock, ("W", word, 0x5A5A0000 | offset, 0xF), [(clock + offset, count)],
+                              [("R", word, 0, 0), ("R", SPY_CTRL, 0, 0)])
+
+    # Held twice: a second reset in the clock in which the held read would complete
+    clock = sc.clock(sc.events.locate(clock)[0] + 2)
+    clock = held_transfer(sc, clock, ("R", ident, 0, 0), [(clock + 1, 2), (clock + 4, 1)], [("R", ident, 0, 0)])
+
+    # Setup phases inside a reset: in its middle and in its last clock
+    clock = sc.clock(sc.events.locate(clock)[0] + 2)
+    clock = held_transfer(sc, clock + 1, ("R", ident, 0, 0), [(clock, 4)], [("R", ident, 0, 0)])
+    clock = sc.clock(sc.events.locate(clock)[0] + 2)
+    clock = held_transfer(sc, clock + 2, ("W", ORBIT_LEN, 0x2AA, 0xF), [(clock, 3)], [("R", ORBIT_LEN, 0, 0)])
+
+    # Setup phases in the first clock after a reset that holds no transfer complete normally
+    clock = sc.clock(sc.events.locate(clock)[0] + 2)
+    restart = grid_reset(sc, clock, 2, "2-clock reset, then a write in the first clock after it")
+    clock = sc.write(restart, SEED_THR(2), 0x66)
+    clock = sc.read(clock, SEED_THR(2))
+    clock = sc.clock(sc.events.locate(clock)[0] + 2)
+    restart = grid_reset(sc, clock, 1, "1-clock reset, then an ID read in the first clock after it")
+    clock = sc.read(restart, ident)
+    if sc.events.locate(clock)[0] >= sc.slots - 1:
+        raise ValueError("reset_apb_held: the transfers do not fit")
 
 
 def scenario_reset_config(sc, crossings):
@@ -3980,6 +4076,8 @@ SCENARIOS["resync_relock_62"] = scenario_resync_relock_62
 SEEDS["resync_relock_62"] = 162
 SCENARIOS["orbit1_height_swap"] = scenario_orbit1_height_swap
 SEEDS["orbit1_height_swap"] = 131
+SCENARIOS["reset_apb_held"] = scenario_reset_apb_held
+SEEDS["reset_apb_held"] = 130
 
 # Corner cases that the model must find in a scenario, at every window size
 CORNER_CASES = {
@@ -4097,6 +4195,28 @@ QUIET_CASES = {
 
 RELOCK_CASES = {
     "resync_relock_62": confirm_resync_relock_62,
+}
+
+
+# Transfers held through a reset, as (setup clock, completion clock)
+HELD_INTENT = []
+
+
+def confirm_reset_apb_held(model):
+    responses = {response[0]: response for response in model.responses}
+    problems = []
+    for setup, done in HELD_INTENT:
+        response = responses.get(done)
+        if response is None or response[1] != 0 or response[2] != 1:
+            problems.append(f"the transfer set up in clock {setup} has no PSLVERR response with PRDATA zero "
+                            f"in clock {done}")
+    print(f"gen_scenario: {len(HELD_INTENT) - len(problems)} of {len(HELD_INTENT)} held transfers answered "
+          "in the clock after their reset", flush=True)
+    return problems
+
+
+HELD_CASES = {
+    "reset_apb_held": confirm_reset_apb_held,
 }
 
 
@@ -4242,7 +4362,8 @@ def main():
 
     # Confirm the missing-HT, elongated-window, key-decision, no-crossing and relock cases in the model
     for kind, cases in (("missing-HT", MHT_CASES), ("elongated-window", TALL_CASES), ("key-decision", KEY_CASES),
-                        ("no-crossing", QUIET_CASES), ("relock", RELOCK_CASES)):
+                        ("no-crossing", QUIET_CASES), ("relock", RELOCK_CASES),
+                        ("held-transfer", HELD_CASES)):
         if args.scenario not in cases:
             continue
         print(f"gen_scenario: running the model on {args.out} for the {kind} cases", flush=True)
