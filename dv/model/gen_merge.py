@@ -10,8 +10,8 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from sfm_frames import (BEATS, CLU_COUNTS, CLU_ET_MAX, CLU_LISTS, CORE_COLS, CORE_FIRST, COUNT_MAX,  # noqa: E402
                         CRC_MASK, ET_MAX, ETSUM_MAX, LIST_LEN, MHT_MAX, MHT_MIN, PORTS, ROWS, SIZES, THRESHOLDS,
-                        XNUM_MASK, ClusterFrame, InstanceFrame, cluster_order, cluster_word, frame_crc, jet_order,
-                        jet_word)
+                        XNUM_MASK, ClusterFrame, InstanceFrame, Resets, cluster_order, cluster_word, frame_crc,
+                        jet_order, jet_word)
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 SLOT = 12
@@ -132,6 +132,20 @@ class Scenario:
     def write(self, clock, addr, data, strb=0xF, exact=False):
         return self.access(clock, f"W {addr:04x} {data:08x} {strb:x}", exact)
 
+    def done(self, clock):
+        """Completion clock of an access set up in clock, held to after a reset that meets it."""
+        return Resets(self.resets).apb_done(clock)[0]
+
+    def check_bus(self):
+        """Fail when an access is set up before the one before it completes."""
+        busy = -1
+        for clock in sorted(self.apb):
+            if clock <= busy:
+                raise SystemExit(f"gen_merge: {self.name}: the APB access in clock {clock} starts before the one "
+                                 f"before it completes in clock {busy}")
+            busy = self.done(clock)
+            self.end = max(self.end, busy)
+
     def read_all(self, clock, registers=ALL_REGISTERS):
         for addr in registers:
             clock = self.read(clock, addr) + APB_SPACING
@@ -244,6 +258,7 @@ class Scenario:
 
     # Output
     def write_events(self, path):
+        self.check_bus()
         clocks = self.end + LATENCY + BEATS + TAIL
         records = [(clock, 0, f"WORD {clock} {port} {valid} {first} {data:064x}")
                    for (clock, port), (valid, first, data) in self.words.items()]
@@ -708,13 +723,16 @@ def merge_reset(sc):
     for index, (start, length) in enumerate(events):
         last = start + length - 1
         sc.reset(start, last)
-        sc.read(last + 1, rng.choice((ID, STATUS, DELAY + 4)), exact=True)
+        register = rng.choice((ID, STATUS, DELAY + 4))
         if index % 3 == 0:
             sc.read(start - 2 if length == 1 else start - 1, STATUS, exact=True)
         elif index % 3 == 1:
             sc.write(start - 2, DELAY + 4 * rng.randrange(PORTS), 5, exact=True)
         else:
             sc.read(start - 3, STATUS, exact=True)
+
+        # Set up the next access in the first clock after the reset, or after the held one ends
+        sc.read(last + 1 if index % 3 == 2 else last + 3, register, exact=True)
         sc.read(last + 20, STATUS, exact=True)
 
     # A DELAY write that a later reset undoes

@@ -157,6 +157,7 @@ class Tally:
         self.sums = 0
         self.register_reads = 0
         self.counter_reads = 0
+        self.held = 0
         self.clu_frames = 0
         self.clu_beats = 0
         self.clu_entries = 0
@@ -502,20 +503,45 @@ def check_counters(tally, clocks, resets, reads, writes, beats, cluster_beats, u
         tally.pending.append((setup, want))
 
 
+def ending(setup, resets):
+    """Clock in which the access set up in clock setup ends, walked clock by clock, and whether rst_n was low."""
+    low = setup in resets
+    clock = setup + 1
+    while True:
+        if clock in resets:
+            low = True
+        elif not low and clock == setup + 2:
+            return clock, False
+        elif low and clock + 1 not in resets:
+            return clock + 1, True
+        clock += 1
+
+
 def check_apb(tally, clocks, resets, inputs, reads, writes, responses, beats, cluster_beats, updates):
     """Every access answered once, PSLVERR, ID, CTRL, DELAY, and both status registers from the last headers."""
     accesses = sorted([(t, "R", addr) for t, addr in reads] + [(t, "W", addr) for t, addr, _, _ in writes])
     answered = set()
     counted = dict(tally.pending)
+    busy = -1
     for setup, kind, addr in accesses:
-        done = setup + 2
-        if done >= clocks or any(c in resets for c in (setup, setup + 1, done)):
+        done, held = ending(setup, resets)
+        if setup <= busy:
+            tally.differ(f"APB access in clock {setup}", f"set up before the access before it ends in clock {busy}")
+        busy = done
+        if done >= clocks:
             continue
         record = responses.get(done)
         if record is None or record[0] != kind:
-            tally.differ(f"APB access in clock {setup}", "no response of its kind two clocks later")
+            tally.differ(f"APB access in clock {setup}", f"no response of its kind in clock {done}")
             continue
         answered.add(done)
+
+        # An access that rst_n met ends with PSLVERR, reads zero and changes nothing
+        if held:
+            tally.held += 1
+            if record[-1] != "1" or (kind == "R" and int(record[1], 16)):
+                tally.differ(f"APB access in clock {setup}", f"held through a reset, answered {' '.join(record)}")
+            continue
         word = addr & 0xFFFC
         refused = word not in WRITABLE if kind == "W" else word not in READABLE
         if record[-1] != str(int(refused)):
@@ -624,6 +650,7 @@ def main():
           f"{tally.sorted_lists} lists by plain sort, {tally.disordered_lists} out-of-order lists by membership, "
           f"{tally.sums} sums and vectors, {len(walked)} slot starts, "
           f"{tally.register_reads} ID, CTRL, STATUS, DELAY and refused reads, {tally.counter_reads} counter and OFFSET reads, "
+          f"{tally.held} accesses held through a reset, "
           f"{len(tally.differences)} differences", flush=True)
     print(f"sfm_check: {tally.clu_frames} cluster frames checked, {tally.clu_beats} beats, "
           f"{tally.clu_entries} cluster entries, "

@@ -223,3 +223,17 @@ class Resets:
         if index < 0:
             return -1
         return min(self.intervals[index][1], clock)
+
+    def apb_done(self, setup):
+        """Completion clock of an APB access set up in clock setup, and whether a reset held it."""
+        done = setup + 2
+        first = setup
+        held = False
+        # A held access phase ends in the clock after the first clock with rst_n high, or later
+        # when rst_n is low again in that clock
+        while self.any_in(first, done):
+            index = bisect_right(self.firsts, done) - 1
+            done = self.intervals[index][1] + 2
+            first = done
+            held = True
+        return done, held

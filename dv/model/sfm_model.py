@@ -294,12 +294,24 @@ class Merger:
         self.accesses = []
         self.delay_changes = [[] for _ in range(PORTS)]
         self.clears = []
+        self.held = 0
+        previous = -1
         for setup, kind, addr, data, strb in self.events.apb:
-            done = setup + 2
-            if self.resets.any_in(setup, done) or done >= self.clocks:
+            if setup <= previous:
+                raise SystemExit(f"sfm_model: the APB access set up in clock {setup} starts before the one "
+                                 f"before it completes in clock {previous}")
+            done, held = self.resets.apb_done(setup)
+            previous = done
+            if done >= self.clocks:
+                continue
+
+            # Answer a held access with PSLVERR and no effect
+            if held:
+                self.held += 1
+                self.accesses.append((setup, done, kind, addr, 1))
                 continue
             error, action = self.decode(kind, addr, data, strb)
-            self.accesses.append((setup, kind, addr, error))
+            self.accesses.append((setup, done, kind, addr, error))
             if action and action[0] == "delay":
                 self.delay_changes[action[1]].append((done, action[2]))
             elif action:
@@ -438,7 +450,7 @@ class Merger:
         offsets = [0] * PORTS
         position = 0
         self.reads = self.writes = 0
-        for setup, kind, addr, error in self.accesses:
+        for setup, done, kind, addr, error in self.accesses:
             # Advance the registers to the value of the setup clock
             while position < len(edges) and edges[position][0] <= setup - 1:
                 _, what, payload = edges[position]
@@ -475,7 +487,6 @@ class Merger:
                             if events[group]:
                                 clu_counters[group][p] = min(clu_counters[group][p] + 1, COUNT_LIMIT)
 
-            done = setup + 2
             if kind == "W":
                 self.writes += 1
                 self.records.append((done, 3, f"APB {done} W {error}"))
@@ -523,7 +534,8 @@ def main():
     merger.write(args.expected)
     print(f"sfm_model: {len(merger.slots)} slots, {merger.frames} jet and cluster frame pairs sent, "
           f"{merger.cut} cut by reset, "
-          f"{merger.reads} APB reads, {merger.writes} APB writes, {len(merger.cache)} distinct slots, "
+          f"{merger.reads} APB reads, {merger.writes} APB writes, {merger.held} held through a reset, "
+          f"{len(merger.cache)} distinct slots, "
           f"{events.clocks} clocks, {time.time() - began:.1f} s")
 
 
