@@ -15,7 +15,9 @@ module tb_merge_apb_driver (
 
   typedef enum int {IDLE, SETUP, ACCESS} state_t;
 
-  localparam int STUCK_LIMIT = 64;
+  // Every merger access has one wait state, so an access phase that sees this many
+  // clocks with rst_n high and no PREADY is taken as stuck.
+  localparam int STUCK_LIMIT = 16;
   localparam int PRINT_LIMIT = 20;
 
   // Records of the events file
@@ -31,17 +33,22 @@ module tb_merge_apb_driver (
   int unsigned clock = 0;
   state_t state = IDLE;
   int unsigned setup_clock;
+  int unsigned waited = 0;
+  bit reset_met = 0;
+  string test_name;
 
   // Results
   int unsigned errors = 0;
   int unsigned printed = 0;
   int unsigned started = 0;
   int unsigned completed = 0;
-  int unsigned cut_by_reset = 0;
+  int unsigned held = 0;
   int unsigned reads = 0;
   int unsigned writes = 0;
 
   initial begin
+    if (!$value$plusargs("test_name=%s", test_name))
+      test_name = "unnamed";
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -168,6 +175,8 @@ module tb_merge_apb_driver (
   endtask
 
   task automatic count_start();
+    waited = 0;
+    reset_met = 0;
     started++;
     if (record_write[0])
       writes++;
@@ -181,39 +190,45 @@ module tb_merge_apb_driver (
   endtask
 
   // Follow the transfer of clock u and set the bus for clock u + 1
+  // A transfer stays on the bus through a reset until PREADY, because an APB
+  // master has no other way to end an access phase.
   task automatic step(input int unsigned now);
+    if (state != IDLE && rst_n !== 1'b1)
+      reset_met = 1;
     case (state)
-      SETUP, ACCESS: begin
-        if (rst_n !== 1'b1) begin
-          cut_by_reset++;
-          state = IDLE;
-        end else if (state == ACCESS && pready === 1'b1) begin
+      SETUP: state = ACCESS;
+      ACCESS: begin
+        if (pready === 1'b1) begin
           completed++;
+          if (reset_met)
+            held++;
           state = IDLE;
-        end else if (state == SETUP) begin
-          state = ACCESS;
-        end else if (now - setup_clock >= STUCK_LIMIT) begin
-          fail($sformatf("clock %0d: access set up in clock %0d has no PREADY after %0d clocks",
-                         now, setup_clock, STUCK_LIMIT));
-          state = IDLE;
+        end else if (rst_n === 1'b1) begin
+          waited++;
         end
       end
       default: ;
     endcase
 
-    while (record_clock.size() != 0 && record_clock[0] <= now) begin
-      fail($sformatf("clock %0d: APB record of clock %0d was not started", now, record_clock[0]));
-      void'(record_clock.pop_front());
-      void'(record_write.pop_front());
-      void'(record_addr.pop_front());
-      void'(record_data.pop_front());
-      void'(record_strobe.pop_front());
+    // End the run on an access phase that gets no PREADY
+    if (state == ACCESS && waited >= STUCK_LIMIT) begin
+      errors++;
+      $display("ERROR: tb: apb: clock %0d: watchdog: access set up in clock %0d has no PREADY after %0d clocks with rst_n high",
+               now, setup_clock, STUCK_LIMIT);
+      $display("tb: apb: %0d accesses started, %0d completed, %0d of them held through a reset",
+               started, completed, held);
+      $error("TEST FAILED %s: APB watchdog", test_name);
+      $finish;
     end
 
-    if (record_clock.size() != 0 && record_clock[0] == now + 1) begin
-      if (state != IDLE)
-        fail($sformatf("clock %0d: access set up in clock %0d has not completed when the next one starts",
-                       now + 1, setup_clock));
+    // Keep a record that falls due during an open access until the bus is free
+    if (record_clock.size() != 0 && record_clock[0] == now + 1 && state != IDLE)
+      fail($sformatf("clock %0d: APB record waits, the access set up in clock %0d has not completed",
+                     now + 1, setup_clock));
+
+    if (record_clock.size() != 0 && record_clock[0] <= now + 1 && state == IDLE) begin
+      if (record_clock[0] != now + 1)
+        fail($sformatf("clock %0d: APB record of clock %0d starts late", now + 1, record_clock[0]));
       psel <= 1'b1;
       penable <= 1'b0;
       pwrite <= record_write[0];
@@ -250,8 +265,8 @@ module tb_merge_apb_driver (
                      record_clock[0]));
     if (state != IDLE)
       fail($sformatf("the access set up in clock %0d is still open at the end", setup_clock));
-    $display("tb: apb: %0d accesses started (%0d reads, %0d writes), %0d completed, %0d cut by reset, %0d errors",
-             started, reads, writes, completed, cut_by_reset, errors);
+    $display("tb: apb: %0d accesses started (%0d reads, %0d writes), %0d completed, %0d held through a reset, %0d errors",
+             started, reads, writes, completed, held, errors);
   endtask
 
 endmodule
