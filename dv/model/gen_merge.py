@@ -742,6 +742,73 @@ def merge_reset(sc):
     sc.read_all(end + LATENCY + 2)
 
 
+def merge_reset_apb_held(sc):
+    grid = FIRST_FRAME
+    spacing = 6 * SLOT
+    # Cases of (setup clock minus first reset clock, reset lengths, access); a second length starts
+    # another reset in the clock after the first clock with rst_n high
+    cases = []
+    for addr in (ID, STATUS):
+        for lead in (0, 1, 2):
+            for length in (1, 2, 3):
+                cases.append((-lead, (length,), ("R", addr)))
+    for lead, length in ((1, 1), (2, 2), (0, 3)):
+        cases.append((-lead, (length,), ("W", DELAY + 4 * (lead + length), 5)))
+    cases.append((-1, (2,), ("W", CTRL, CNT_CLEAR)))
+    cases.append((-2, (1,), ("W", CTRL, CNT_CLEAR)))
+
+    # Setup phases in a clock with rst_n low
+    cases.append((1, (3,), ("R", ID)))
+    cases.append((2, (3,), ("R", STATUS)))
+    cases.append((1, (2,), ("W", DELAY + 8, 3)))
+    cases.append((3, (4,), ("R", ID)))
+
+    # A reset again in the clock that would answer the held access
+    cases.append((-1, (1, 1), ("R", ID)))
+    cases.append((0, (2, 3), ("W", DELAY + 4, 6)))
+
+    # Accesses that complete in the clock before the reset, and one set up in the first clock after it
+    for length in (1, 2, 3):
+        cases.append((-3, (length,), ("R", ID)))
+
+    # Traffic on a grid that ignores the resets, port 3 absent in every fourth slot
+    end = grid + (len(cases) + 2) * spacing
+    slot = grid
+    index = 0
+    while slot < end:
+        frames = sc.aligned()
+        if index % 4 == 3:
+            frames[3] = None
+        sc.send_all(slot, frames)
+        slot += SLOT
+        index += 1
+
+    follows = (ID, STATUS, DELAY, DELAY + 4, DELAY + 8, DELAY + 12)
+    for index, (lead, lengths, access) in enumerate(cases):
+        # Move the reset across the slot grid from case to case
+        start = grid + (index + 1) * spacing + (5 * index) % SLOT
+        first = start
+        for length in lengths:
+            sc.reset(first, first + length - 1)
+            first += length + 1
+        last = first - 2
+        setup = start + lead
+        if access[0] == "R":
+            sc.read(setup, access[1], exact=True)
+        else:
+            sc.write(setup, access[1], access[2], exact=True)
+
+        # Follow with a normal access as soon as the bus is free, then a status read after a slot
+        follow = max(last + 1, sc.done(setup) + 1)
+        if access[0] == "W" and access[1] != CTRL:
+            sc.read(follow, access[1], exact=True)
+        else:
+            sc.read(follow, follows[index % len(follows)], exact=True)
+        sc.read(follow + 2 * SLOT + LATENCY + 1, STATUS, exact=True)
+        sc.read(follow + 2 * SLOT + LATENCY + 4, ABSENT_CNT + 12, exact=True)
+    sc.read_all(end + LATENCY + 2)
+
+
 def merge_counters(sc):
     rng = sc.rng
     clock = FIRST_FRAME
