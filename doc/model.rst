@@ -485,6 +485,15 @@ in the clock of its jet status. Within one clock edge a ``CNT_CLEAR`` is
 applied before a slot's count, so an increment and a clear in the same
 clock leave the counter at 1, as for the jet counters.
 
+An APB access completes two clocks after its setup clock unless a reset
+meets it, that is, ``rst_n`` is low in its setup clock or in either clock
+of its access phase. Its master then holds the access phase, and the model
+answers it in the clock after the first clock with ``rst_n`` high, or after
+a later reset if ``rst_n`` is low again in that clock. The answer has
+PSLVERR set and zero read data, and the access changes no register. The
+model stops with an error when an access is set up before the previous one
+has completed.
+
 Merger check
 ~~~~~~~~~~~~
 
@@ -505,4 +514,6 @@ flagged suspect, and used once, and that the frame's CRC matches its beats
 0 to 10. It also requires a ``CLU`` record in exactly the clocks of the
 ``OUT`` records with the same first bit, and checks the reads of ``ID``
 (0x53464D02), ``CLU_STATUS`` and the cluster counters against the headers of
-the merged cluster frames, the clears and the resets.
+the merged cluster frames, the clears and the resets. An access that a
+reset meets is followed clock by clock to its response, which must carry
+PSLVERR and zero read data.

@@ -2614,8 +2614,8 @@ Module                    Role
 ``tb_merge``              Clock, ``sfj_merge``, ``RESET`` and ``CLOCKS`` records, report
 ``tb_merge_port_driver``  Drives the ``WORD`` and ``CWORD`` records of the four ports
                           clock by clock
-``tb_merge_apb_driver``   APB4 master for the ``APB`` records, which drops a transfer
-                          when ``rst_n`` is low
+``tb_merge_apb_driver``   APB4 master for the ``APB`` records, which holds every
+                          transfer through a reset until ``s_apb_pready``
 ``tb_merge_monitor``      Compares the outputs with the ``OUT``, ``CLU`` and ``APB``
                           records of the expected file and checks the frame rules on
                           its own
@@ -2642,7 +2642,9 @@ The run ends with ``TEST PASSED <name>`` only when the testbench found no
 error and no assertion of the checkers bound into the merger failed.
 Otherwise it prints a summary and ends with ``$error`` on a ``TEST FAILED``
 line that gives both counts, so the simulator exits with a nonzero status.
-The watchdog also ends with ``$error``. A failed assertion counts towards
+The watchdog also ends with ``$error``, and so does the APB driver when an
+access phase sees 16 clocks with ``rst_n`` high and no ``s_apb_pready``,
+because every merger access has one wait state. A failed assertion counts towards
 ``+max_errors`` (1000 by default), after which the run stops early.
 
 The merger's checkers report a failed assertion through
@@ -2668,9 +2670,14 @@ Record of ``merge_events.txt`` Meaning
 ``APB t W ADDR DATA STRB``     A write with its setup phase in clock t
 ============================== ==============================================================
 
-The APB model holds ``psel`` and ``penable`` until it sees ``pready``, or
-drops the transfer without a response when ``rst_n`` is low, and accesses
-never overlap.
+The APB driver holds ``psel``, ``penable`` and the request until it sees
+``pready``, whatever ``rst_n`` does, as an APB master must, and it drives a
+record whose setup clock has ``rst_n`` low like any other. A transfer that a
+reset meets therefore completes in the clock after the first clock with
+``rst_n`` high, and the next record must come after that clock. The
+generator, the model and the check refuse records that overlap, and the
+driver fails a run in which a record falls due before the previous access
+has ended, and starts that record once the bus is free.
 
 ================================ ============================================================
 Record of ``merge_expected.txt`` Meaning
@@ -2679,7 +2686,8 @@ Record of ``merge_expected.txt`` Meaning
                                  and the data; every clock not listed is idle and zero
 ``APB t R DATA ERR``             A read completes in clock t with ``prdata`` and
                                  ``pslverr``; ``pready`` is low in every clock not listed
-``APB t W ERR``                  A write completes in clock t
+``APB t W ERR``                  A write completes in clock t. A transfer held through a
+                                 reset completes with ERR 1, and a read also with DATA 0
 ``CLU t F HEX``                  ``m_clu_valid`` is high in clock t, with ``m_clu_first`` F
                                  and the data; listed in exactly the clocks of the ``OUT``
                                  records
@@ -2697,7 +2705,10 @@ pins and the ``DELAY`` writes, rebuilds each merged frame with a plain vote,
 a plain sort of the 48 entries for lists that are in order and a
 membership check for lists that are not, and exact fractions for the
 vectors, and checks that every access has one response two clocks after
-its setup and that ``ID`` and ``STATUS`` reads match the frame headers.
+its setup and that ``ID`` and ``STATUS`` reads match the frame headers. It
+walks an access that a reset meets clock by clock to the clock after the
+first clock with ``rst_n`` high, and requires the response there with
+PSLVERR and zero data, and no effect on ``DELAY`` or the counters.
 For the cluster frames it rebuilds presence, inclusion and bad frames from
 the ``CWORD`` records, sorts the up to 48 valid entries of each cluster
 list plainly by ET, row and global column, and recomputes the counts, the
@@ -2737,8 +2748,17 @@ Test                     Stimulus
                          S+12
 ``merge_gaps``           Slots back to back and with gaps of 1 to 30 clocks
 ``merge_reset``          Resets at many places of a slot and of an output frame, with
-                         reads and ``DELAY`` writes around them and an access in the
-                         first clock after each
+                         reads and ``DELAY`` writes around them, ten of them held
+                         through the reset, and the next access in the first clock
+                         after the reset or right after the held one
+``merge_reset_apb_held`` Reads of ``ID`` and ``STATUS`` set up in clock s with
+                         ``rst_n`` first low in s, s+1 or s+2 for one to three
+                         clocks, ``DELAY`` and ``CTRL.CNT_CLEAR`` writes held
+                         through a reset and ``DELAY`` read back, setup phases in
+                         clocks with ``rst_n`` low, a second reset in the clock
+                         that would answer, and accesses that end just before a
+                         reset with one set up in its first clock after it. Frames
+                         arrive on the four ports throughout
 ``merge_counters``       ``CNT_CLEAR`` meeting a slot update, then one pattern for 65,545
                          slots so that the counters stop at 65535, and a clear there
 ``merge_registers``      Reset values, unmapped and read-only addresses, address bits
