@@ -10,8 +10,8 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from sfm_frames import (BEATS, CLU_COUNTS, CLU_ET_MAX, CLU_LISTS, CORE_COLS, CORE_FIRST, COUNT_MAX,  # noqa: E402
                         CRC_MASK, ET_MAX, ETSUM_MAX, LIST_LEN, MHT_MAX, MHT_MIN, PORTS, ROWS, SIZES, THRESHOLDS,
-                        XNUM_MASK, ClusterFrame, InstanceFrame, cluster_order, cluster_word, frame_crc, jet_order,
-                        jet_word)
+                        XNUM_MASK, ClusterFrame, InstanceFrame, Resets, cluster_order, cluster_word, frame_crc,
+                        jet_order, jet_word)
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 SLOT = 12
@@ -132,6 +132,20 @@ class Scenario:
     def write(self, clock, addr, data, strb=0xF, exact=False):
         return self.access(clock, f"W {addr:04x} {data:08x} {strb:x}", exact)
 
+    def done(self, clock):
+        """Completion clock of an access set up in clock, held to after a reset that meets it."""
+        return Resets(self.resets).apb_done(clock)[0]
+
+    def check_bus(self):
+        """Fail when an access is set up before the one before it completes."""
+        busy = -1
+        for clock in sorted(self.apb):
+            if clock <= busy:
+                raise SystemExit(f"gen_merge: {self.name}: the APB access in clock {clock} starts before the one "
+                                 f"before it completes in clock {busy}")
+            busy = self.done(clock)
+            self.end = max(self.end, busy)
+
     def read_all(self, clock, registers=ALL_REGISTERS):
         for addr in registers:
             clock = self.read(clock, addr) + APB_SPACING
@@ -244,6 +258,7 @@ class Scenario:
 
     # Output
     def write_events(self, path):
+        self.check_bus()
         clocks = self.end + LATENCY + BEATS + TAIL
         records = [(clock, 0, f"WORD {clock} {port} {valid} {first} {data:064x}")
                    for (clock, port), (valid, first, data) in self.words.items()]
@@ -708,19 +723,89 @@ def merge_reset(sc):
     for index, (start, length) in enumerate(events):
         last = start + length - 1
         sc.reset(start, last)
-        sc.read(last + 1, rng.choice((ID, STATUS, DELAY + 4)), exact=True)
+        register = rng.choice((ID, STATUS, DELAY + 4))
         if index % 3 == 0:
             sc.read(start - 2 if length == 1 else start - 1, STATUS, exact=True)
         elif index % 3 == 1:
             sc.write(start - 2, DELAY + 4 * rng.randrange(PORTS), 5, exact=True)
         else:
             sc.read(start - 3, STATUS, exact=True)
+
+        # Set up the next access in the first clock after the reset, or after the held one ends
+        sc.read(last + 1 if index % 3 == 2 else last + 3, register, exact=True)
         sc.read(last + 20, STATUS, exact=True)
 
     # A DELAY write that a later reset undoes
     start, length = events[5]
     sc.write(start - 12, DELAY + 8, 2, exact=True)
     sc.read(start + length + 4, DELAY + 8, exact=True)
+    sc.read_all(end + LATENCY + 2)
+
+
+def merge_reset_apb_held(sc):
+    grid = FIRST_FRAME
+    spacing = 6 * SLOT
+    # Cases of (setup clock minus first reset clock, reset lengths, access); a second length starts
+    # another reset in the clock after the first clock with rst_n high
+    cases = []
+    for addr in (ID, STATUS):
+        for lead in (0, 1, 2):
+            for length in (1, 2, 3):
+                cases.append((-lead, (length,), ("R", addr)))
+    for lead, length in ((1, 1), (2, 2), (0, 3)):
+        cases.append((-lead, (length,), ("W", DELAY + 4 * (lead + length), 5)))
+    cases.append((-1, (2,), ("W", CTRL, CNT_CLEAR)))
+    cases.append((-2, (1,), ("W", CTRL, CNT_CLEAR)))
+
+    # Setup phases in a clock with rst_n low
+    cases.append((1, (3,), ("R", ID)))
+    cases.append((2, (3,), ("R", STATUS)))
+    cases.append((1, (2,), ("W", DELAY + 8, 3)))
+    cases.append((3, (4,), ("R", ID)))
+
+    # A reset again in the clock that would answer the held access
+    cases.append((-1, (1, 1), ("R", ID)))
+    cases.append((0, (2, 3), ("W", DELAY + 4, 6)))
+
+    # Accesses that complete in the clock before the reset, and one set up in the first clock after it
+    for length in (1, 2, 3):
+        cases.append((-3, (length,), ("R", ID)))
+
+    # Traffic on a grid that ignores the resets, port 3 absent in every fourth slot
+    end = grid + (len(cases) + 2) * spacing
+    slot = grid
+    index = 0
+    while slot < end:
+        frames = sc.aligned()
+        if index % 4 == 3:
+            frames[3] = None
+        sc.send_all(slot, frames)
+        slot += SLOT
+        index += 1
+
+    follows = (ID, STATUS, DELAY, DELAY + 4, DELAY + 8, DELAY + 12)
+    for index, (lead, lengths, access) in enumerate(cases):
+        # Move the reset across the slot grid from case to case
+        start = grid + (index + 1) * spacing + (5 * index) % SLOT
+        first = start
+        for length in lengths:
+            sc.reset(first, first + length - 1)
+            first += length + 1
+        last = first - 2
+        setup = start + lead
+        if access[0] == "R":
+            sc.read(setup, access[1], exact=True)
+        else:
+            sc.write(setup, access[1], access[2], exact=True)
+
+        # Follow with a normal access as soon as the bus is free, then a status read after a slot
+        follow = max(last + 1, sc.done(setup) + 1)
+        if access[0] == "W" and access[1] != CTRL:
+            sc.read(follow, access[1], exact=True)
+        else:
+            sc.read(follow, follows[index % len(follows)], exact=True)
+        sc.read(follow + 2 * SLOT + LATENCY + 1, STATUS, exact=True)
+        sc.read(follow + 2 * SLOT + LATENCY + 4, ABSENT_CNT + 12, exact=True)
     sc.read_all(end + LATENCY + 2)
 
 
