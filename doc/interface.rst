@@ -814,7 +814,8 @@ cut after that beat, in both outputs alike: beats 0 to j leave in clocks r-j to 
 beat of it is sent, so a reset first sampled in beat 11 leaves the whole
 frame. No frame is sent for a crossing whose beat 0 would come after
 clock r. An APB transfer that would complete in clock r or later has no
-effect.
+effect on any register. The spy memory is undefined after a reset, so a
+memory write cut by it may or may not have written its row.
 
 Its master keeps the access phase on the bus until ``s_apb_pready`` is
 high, as APB requires, so the block answers it once the reset ends. Let f
