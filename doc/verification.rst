@@ -2150,7 +2150,7 @@ File                    Contents
 Results
 ~~~~~~~
 
-The figures below were printed by ``make coverage`` from the data of the 77
+The figures below were printed by ``make coverage`` from the data of the 80
 ``tb_top`` runs of the ``.ci/run`` recorded in the README, all of which
 passed.
 
@@ -2160,7 +2160,7 @@ Unit       Lines            Branches
 sfj_cal    31 of 31         12 of 12
 sfj_clu    57 of 57         64 of 64
 sfj_cond   6 of 6           22 of 22
-sfj_csr    136 of 136       124 of 124
+sfj_csr    139 of 139       126 of 126
 sfj_lbuf   10 of 10         18 of 18
 sfj_lmax   8 of 8           8 of 8
 sfj_mht    42 of 42         30 of 30
@@ -2168,22 +2168,22 @@ sfj_pu     70 of 70         30 of 30
 sfj_rx     27 of 27         54 of 54
 sfj_sat    8 of 8           8 of 8
 sfj_sort   31 of 31         20 of 20
-sfj_ttc    29 of 29         76 of 76
+sfj_ttc    31 of 31         78 of 78
 sfj_tx     47 of 47         34 of 34
 sfj_win    6 of 6           2 of 2
-Total      508 of 508       502 of 502
+Total      513 of 513       506 of 506
            (100.0%)         (100.0%)
 ========== ================ ================
 
 ``sfj_clu`` holds the units of ``rtl/clu``, and the cluster sort is counted
 with ``sfj_sort``. 55 points of the functions in `Exclusions`_ are left
-out. All 311 cover points were hit, the 50 counts of the testbench and
-the 261 cover properties of the datapath checkers, each by the test named
+out. All 315 cover points were hit, the 51 counts of the testbench and
+the 264 cover properties of the datapath checkers, each by the test named
 beside it.
 
-The merger's part of ``make coverage`` met its target on the 23
-``tb_merge`` runs of the CI run of merger revision 2: 115 of 115 lines,
-138 of 138 branches and all 82 cover points, each hit by its test.
+The merger's part of ``make coverage`` met its target on the 24
+``tb_merge`` runs of the same CI run: 118 of 118 lines, 140 of 140
+branches and all 83 cover points, each hit by its test.
 
 Mutation testing
 ----------------

@@ -28,11 +28,14 @@ commit 054fdc1. Revision 2 adds the missing-HT vector sum of each size
 and its two column tables, and revision 3 a programmable window height per
 size. This RTL is revision 4 of the instance, which takes two-layer lanes
 and adds the e/γ and τ clustering and the cluster frame, with revision 2
-of the merger, which merges the cluster frames. The figures below were
-measured on this RTL. The instance's RTL is unchanged since its figures
-were measured. Units whose RTL did not change keep the layout figures of the
-revision that last changed them, and the figures of release 1.0 are kept
-in their own section further down.
+of the merger, which merges the cluster frames. It also holds two mends
+that change no register or frame: the receivers relock cleanly on a marker
+in the first clock after a resync drain, and both register blocks answer an
+APB access that the master holds through a reset of the block, with
+PSLVERR in the clock after the first clock out of reset. The figures below
+were measured on this RTL. Units whose RTL did not change keep the layout
+figures of the revision that last changed them, and the figures of release
+1.0 are kept in their own section further down.
 
 ```
  lanes[56] -> rx -> cond -> sat -> lbuf -> win -> lmax -> compact -> pu -> cal -> merge -> tx -> out[4]
@@ -116,22 +119,23 @@ and [include/sfj_merge_regs.h](include/sfj_merge_regs.h). The unit timing contra
 |---|---|---|---|
 | Latency, nominal trailer to beat 0 | 39 clocks on every one of 10,006 frames of both outputs with clusters and jets in every group of every crossing in both layers, none lost; also 39 on 10,006 frames with square windows and 10,006 with every size at a half height of 6 | constant, at most 40 | `make test` (`clu_full_occupancy`, `full_occupancy`, `full_occupancy_tall`) |
 | Calibrated ET against double precision, towers split into two layers | square windows: 100% of 215,232 jets within 1 LSB, largest difference 0.524 LSB; every size at a half height of 6: 100% of 204,622 jets within 1 LSB, largest difference 0.534 LSB | 99.9% within 1 LSB, all within 2 LSB | `make accuracy` after `make test` |
-| Whole instance at 480 MHz, slow ASAP7 corner | worst slack +415.2 ps, no failing endpoint; 1,303,819 cells, 252,351 of them registers, in 181,013.0 um2, built for speed; two runs on the same RTL wrote the same netlist | no negative slack | `make synth` |
+| Whole instance at 480 MHz, slow ASAP7 corner | worst slack +428.4 ps, no failing endpoint; 1,320,362 cells, 252,353 of them registers, in 182,555.0 um2, built for speed; two runs on the same RTL wrote the same netlist | no negative slack | `make synth` |
 | Synthesized netlist from X | `basic` passes, 18 jet frames, 18 cluster frames and 3 responses match, all six control outputs known on all 298 clocks after reset | one top-level test passes, control outputs known after reset | `make gatesim` after `make synth` |
-| Line and branch coverage of the RTL, cover points | 508 of 508 lines, 502 of 502 branches, 311 of 311 cover points (261 of them in the datapath checkers); 55 points of functions that run only at elaboration are excluded, each with its reason | 90%, every cover point hit | `make coverage` |
+| Line and branch coverage of the RTL, cover points | 513 of 513 lines, 506 of 506 branches, 315 of 315 cover points (264 of them in the datapath checkers); 55 points of functions that run only at elaboration are excluded, each with its reason | 90%, every cover point hit | `make coverage` |
 | Layout of every unit, slow and fast corner | all 18 units pass: every net routed, no router DRC or antenna violation, no negative setup or hold slack, routed netlist proved equal to its RTL (table below) | every net routed, no violation, no negative slack, equivalent | `make pnr PNR_UNITS=...` |
 
 The layout runs each took one unit on 2 or 3 threads of a shared machine.
 Slacks are in ps at the slow (WC) and fast (BC) corner. Synthesis builds
-every netlist for speed. The units that revision 4 adds or changes were
-laid out from its RTL, and the other seven (`sfj_ttc`, `sfj_lbuf`,
+every netlist for speed. `sfj_rx`, `sfj_ttc` and `sfj_csr`, which the
+two mends change, were laid out from this RTL, the other units that
+revision 4 adds or changes from its RTL, and the other six (`sfj_lbuf`,
 `sfj_win`, `sfj_lmax`, `sfj_pu`, `sfj_cal` and `sfj_mht`) from the RTL of
 revision 3, which revision 4 keeps.
 
 | Unit | Cells | Die (um) | Setup WC / BC | Hold WC / BC | Measured by |
 |---|---|---|---|---|---|
-| `sfj_rx` | 182,917 | 192 x 192 | +729.5 / +1,152.4 | +32.1 / +7.8 | `make pnr PNR_UNITS=sfj_rx` |
-| `sfj_ttc` | 1,516 | 22.2 x 22.2 | +1,218.4 / +1,370.1 | +44.2 / +12.9 | `make pnr PNR_UNITS=sfj_ttc` |
+| `sfj_rx` | 185,103 | 192.4 x 192.4 | +712.8 / +1,144.9 | +36.8 / +8.7 | `make pnr PNR_UNITS=sfj_rx` |
+| `sfj_ttc` | 1,503 | 22.2 x 22.2 | +1,217.5 / +1,366.0 | +47.9 / +13.5 | `make pnr PNR_UNITS=sfj_ttc` |
 | `sfj_cond` | 54,528 | 98 x 98 | +938.3 / +1,246.4 | +22.1 / +14.4 | `make pnr PNR_UNITS=sfj_cond` |
 | `sfj_sat` | 172,884 | 193 x 193 | +82.2 / +889.7 | +35.6 / +6.9 | `make pnr PNR_UNITS=sfj_sat` |
 | `sfj_lbuf` | 236,522 | 200 x 200 | +868.9 / +1,199.7 | +37.4 / +7.1 | `make pnr PNR_UNITS=sfj_lbuf` |
@@ -147,7 +151,7 @@ revision 3, which revision 4 keeps.
 | `sfj_clu_max` | 39,353 | 84.8 x 84.8 | +1,035.2 / +1,294.5 | +21.8 / +8.1 | `make pnr PNR_UNITS=sfj_clu_max` |
 | `sfj_clu_sort` | 128,398 | 168.7 x 168.7 | +812.3 / +1,200.9 | +40.0 / +7.3 | `make pnr PNR_UNITS=sfj_clu_sort` |
 | `sfj_clu_tx` | 12,244 | 58.0 x 58.0 | +1,026.0 / +1,289.8 | +17.2 / +10.0 | `make pnr PNR_UNITS=sfj_clu_tx` |
-| `sfj_csr` (50 spy macros) | 147,919 | 270 x 270 | +396.3 / +756.7 | +51.3 / +6.8 | `make pnr PNR_UNITS=sfj_csr` |
+| `sfj_csr` (50 spy macros) | 142,457 | 270 x 270 | +483.7 / +751.9 | +41.0 / +7.6 | `make pnr PNR_UNITS=sfj_csr` |
 
 The largest layout, `sfj_lbuf`, took 10.1 minutes from synthesis to the
 equivalence proof (7.6 minutes of layout flow, 2.87 GB at most). Up to
@@ -162,12 +166,12 @@ with its reason, in [dv/tests/known_issues.txt](dv/tests/known_issues.txt).
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Latency, delayed beat 0 to merged beat 0 | 16 clocks for both merged frames in every slot of the 23 merger tests (68,600 frames of each kind) and the 9 four-instance tests, checked in every slot by the monitor and by `a_out_latency` and `a_clu_with_out` | constant, at most 16 | `make test` (`merge_*`, `chip4_*`) |
+| Latency, delayed beat 0 to merged beat 0 | 16 clocks for both merged frames in every slot of the 24 merger tests (824,754 beats of each merged frame in each simulator) and the 9 four-instance tests, checked in every slot by the monitor and by `a_out_latency` and `a_clu_with_out` | constant, at most 16 | `make test` (`merge_*`, `chip4_*`) |
 | Merged lists, sums, counts and rounded vectors | every jet and cluster frame equal bit for bit to the merger model, whose frames the independent check confirms with a plain sort of the 48 entries of each list and Python integers; the four-instance tests also compare both merged frames with the jets and clusters of the whole 64-column region | the 12 leading entries, exact sums and one rounding | `make test` |
-| Whole merger at 480 MHz, slow ASAP7 corner | worst slack +731.7 ps, no failing endpoint; 121,684 cells, 31,657 of them registers, built for speed; two runs on the same RTL wrote the same netlist | no negative slack | `make synth TOP=sfj_merge` |
-| Layout of the whole merger, slow and fast corner | 151,758 cells on a 197.8 um die, setup +496.8 / +750.0 ps, hold +37.6 / +7.2 ps, every net routed, no router DRC or antenna violation, routed netlist proved equal to its RTL | every net routed, no violation, no negative slack, equivalent | `make pnr PNR_UNITS=sfj_merge` |
+| Whole merger at 480 MHz, slow ASAP7 corner | worst slack +695.1 ps, no failing endpoint; 120,486 cells, 31,658 of them registers, built for speed; two runs on the same RTL wrote the same netlist | no negative slack | `make synth TOP=sfj_merge` |
+| Layout of the whole merger, slow and fast corner | 152,226 cells on a 197.2 um die, setup +692.2 / +846.4 ps, hold +40.4 / +8.6 ps, every net routed, no router DRC or antenna violation, routed netlist proved equal to its RTL | every net routed, no violation, no negative slack, equivalent | `make pnr PNR_UNITS=sfj_merge` |
 | Synthesized netlist from X | `merge_basic` passes on the speed-goal netlist, 240 beats of each merged frame and 40 responses match, all six control outputs known on all 440 clocks after reset | one merger test passes, control outputs known after reset | `make gatesim TOP=sfj_merge` after `make synth TOP=sfj_merge` |
-| Line and branch coverage of the merger RTL, cover points | 115 of 115 lines, 138 of 138 branches, 82 of 82 cover points; 23 points of functions that run only at elaboration are excluded, each with its reason | 90%, every cover point hit | `make coverage` |
+| Line and branch coverage of the merger RTL, cover points | 118 of 118 lines, 140 of 140 branches, 83 of 83 cover points; 23 points of functions that run only at elaboration are excluded, each with its reason | 90%, every cover point hit | `make coverage` |
 | Merge network proof | sorted, every output an entry of its own set with its data bits, listed once, none better left out, empty entries zero, with a set entering in every clock, by k-induction at lists of 3, 4 and 6 with a 2-bit ET; a cover of the five-set schedule (jet, cluster, jet, cluster, jet) to depth 18 | a proof at a reduced size | `make formal` |
 
 ## Release 1.0
@@ -276,24 +280,23 @@ figures in the Makefile, `scripts/run_tests.py` and
   same config and SDC, with `make pnr PNR_UNITS=sfj_merge`.
 
 In a fresh clone on 8 cores, with an empty `HOME`, `.ci/run` passed all
-six targets in 1,512 s on the machine that measured merger revision 2
-(commit c03ba82), each lane beside the others: `make lint` in 579 s (25
-builds, the format of 90 files and the actions of 439 checker assertions),
-`make test` in 1,509 s (228 runs of 123 tests and 78 split compares, of
-which 59 compared and 19 had nothing to compare), `make elab` in 13 s,
-`make mutants` in 577 s (67 mutants killed, m027 and m043 waived and
-m048, m068 and m076 proved equivalent, each with its reason in the table),
-`make coverage` in 3 s after the test runs and `make formal` in 685 s (33
-proofs and 23 deliberate test bugs). In `make test` the Verilator build of
-`tb_top` with coverage counters took 718 s, and the longest run,
-`full_occupancy_tall` in the four-state simulator, took 196 s of its limit
-of 900 s. The targets took 280 s (lint), 8,067 s (test), 8 s (elab), 868 s
-(mutants), 2 s (coverage) and 1,891 s (formal) of processor time. The
-Verilator build of `tb_rx` waited 69 s for memory. An earlier run of the
-same RTL, at 341423a, passed in 1,601 s. The test runner stops a Verilator
-build after an hour and a run at the limit of its line in the test list.
-An earlier run failed when the kernel ended the Verilator lint of
-`sfj_top` for lack of memory, which the memory budget now prevents.
+six targets in 1,082 s on the machine that measured the mends (commit
+707624c), each lane beside the others: `make lint` in 448 s (25 builds,
+the format of 90 files and the actions of 450 checker assertions), `make
+test` in 1,079 s (236 runs of 127 tests and 81 split compares, of which 62
+compared and 19 had nothing to compare), `make elab` in 13 s, `make
+mutants` in 448 s (67 mutants killed, m027 and m043 waived and m048, m068
+and m076 proved equivalent, each with its reason in the table), `make
+coverage` in 3 s after the test runs and `make formal` in 535 s (33 proofs
+and 23 deliberate test bugs). In `make test` the Verilator build of
+`tb_top` with coverage counters took 579 s, and the longest run,
+`clu_full_occupancy` in the four-state simulator, took 125 s of its limit
+of 900 s. The targets took 247 s (lint), 5,747 s (test), 9 s (elab), 689 s
+(mutants), 3 s (coverage) and 1,534 s (formal) of processor time. The
+test runner stops a Verilator build after an hour and a run at the limit
+of its line in the test list. An earlier run failed when the kernel ended
+the Verilator lint of `sfj_top` for lack of memory, which the memory budget
+now prevents. Merger revision 2 passed the same way in 1,512 s (c03ba82).
 Revision 4 of the instance passed the same way in 1,125 s, revision 3 in
 740 s and release 1.0 in 1,130 s.
 
